@@ -1,0 +1,15 @@
++incdir+.
+ol_pkg.sv
+ol_sync.sv
+ol_ram.sv
+ol_rst_ctrl.sv
+ol_stage.sv
+ol_tap.sv
+ol_apb.sv
+ol_sched.sv
+ol_march.sv
+ol_resp.sv
+ol_diag.sv
+ol_repair.sv
+ol_collar.sv
+ol_mbist.sv

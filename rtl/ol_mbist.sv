@@ -1,0 +1,496 @@
+// Olivenite-MBIST top: one controller, one collar per SRAM macro.
+// The controller broadcasts one test op per cycle to the collars through 0 to 2 request stages
+// per memory and takes read data back through as many return stages. Signals that cross
+// between the controller reset and the collar reset are isolated before either reset asserts.
+
+module ol_mbist
+  import ol_pkg::*;
+#(
+  parameter int unsigned NUM_MEMS = MAX_MEMS,
+  parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
+) (
+  // Clocks and resets
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+  input  logic                                   mem_rst_ni,
+
+  // JTAG
+  input  logic                                   tck_i,
+  input  logic                                   trst_ni,
+  input  logic                                   tms_i,
+  input  logic                                   tdi_i,
+  output logic                                   tdo_o,
+  output logic                                   tdo_en_o,
+  input  logic [1:0]                             strap_i,
+
+  // APB4 slave, PCLK is clk_i and PRESETn is rst_ni
+  input  logic                                   psel_i,
+  input  logic                                   penable_i,
+  input  logic                                   pwrite_i,
+  input  logic [REG_ADDR_W-1:0]                  paddr_i,
+  input  logic [REG_DATA_W-1:0]                  pwdata_i,
+  input  logic [REG_STRB_W-1:0]                  pstrb_i,
+  input  logic [2:0]                             pprot_i,
+  output logic                                   pready_o,
+  output logic [REG_DATA_W-1:0]                  prdata_o,
+  output logic                                   pslverr_o,
+
+  // Interrupts
+  output logic                                   irq_done_o,
+  output logic                                   irq_fail_o,
+  output logic                                   irq_repair_o,
+
+  // Fuse box
+  output logic                                   fuse_req_o,
+  output logic [FUSE_ADDR_W-1:0]                 fuse_addr_o,
+  input  logic                                   fuse_ack_i,
+  input  logic [FUSE_DATA_W-1:0]                 fuse_data_i,
+
+  // Functional ports
+  input  logic [NUM_MEMS-1:0]                    func_req_i,
+  input  logic [NUM_MEMS-1:0]                    func_we_i,
+  input  logic [NUM_MEMS-1:0][MAX_ADDR_W-1:0]    func_addr_i,
+  input  logic [NUM_MEMS-1:0][MAX_DATA_W-1:0]    func_wdata_i,
+  input  logic [NUM_MEMS-1:0][MAX_DATA_W-1:0]    func_bmask_i,
+  output logic [NUM_MEMS-1:0]                    func_ready_o,
+  output logic [NUM_MEMS-1:0]                    func_rvalid_o,
+  output logic [NUM_MEMS-1:0]                    func_err_o,
+  output logic [NUM_MEMS-1:0][MAX_DATA_W-1:0]    func_rdata_o,
+
+  // Macro ports
+  output logic [NUM_MEMS-1:0]                    mem_men_o,
+  output logic [NUM_MEMS-1:0]                    mem_wen_o,
+  output logic [NUM_MEMS-1:0]                    mem_ren_o,
+  output logic [NUM_MEMS-1:0][MAX_ADDR_W-1:0]    mem_addr_o,
+  output logic [NUM_MEMS-1:0][MAX_DATA_W-1:0]    mem_din_o,
+  output logic [NUM_MEMS-1:0][MAX_DATA_W-1:0]    mem_bm_o,
+  input  logic [NUM_MEMS-1:0][MAX_DATA_W-1:0]    mem_dout_i,
+  output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0]    mem_rep_row_en_o,
+  output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0][MAX_ROW_W-1:0] mem_rep_row_o,
+  output logic [NUM_MEMS-1:0]                    mem_rep_io_en_o,
+  output logic [NUM_MEMS-1:0][IO_IDX_W-1:0]      mem_rep_io_o
+);
+
+  // Resets and isolation
+  logic ctrl_rst_n;
+  logic mem_rst_n;
+  logic ctrl_iso;
+  logic mem_iso;
+
+  ol_rst_ctrl u_rst_ctrl (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .mem_rst_ni  (mem_rst_ni),
+    .ctrl_rst_no (ctrl_rst_n),
+    .mem_rst_no  (mem_rst_n),
+    .ctrl_iso_o  (ctrl_iso),
+    .mem_iso_o   (mem_iso)
+  );
+
+  // Host access
+  host_req_t tap_req;
+  host_rsp_t tap_rsp;
+
+  ol_tap u_tap (
+    .tck_i      (tck_i),
+    .trst_ni    (trst_ni),
+    .tms_i      (tms_i),
+    .tdi_i      (tdi_i),
+    .tdo_o      (tdo_o),
+    .tdo_en_o   (tdo_en_o),
+    .strap_i    (strap_i),
+    .clk_i      (clk_i),
+    .rst_ni     (ctrl_rst_n),
+    .host_req_o (tap_req),
+    .host_rsp_i (tap_rsp)
+  );
+
+  // Register file
+  cfg_t                                cfg;
+  apply_t                              apply;
+  apply_t                              cfg_pending;
+  run_cmd_t                            run_cmd;
+  logic                                run_abort;
+  logic [MAX_MEMS-1:0]                 mem_release;
+  logic                                cmd_refused;
+  logic                                run_active;
+  run_e                                run_type;
+  logic [2:0]                          run_pending;
+  verdict_e [MAX_MEMS-1:0]             verdict;
+  mem_state_e [MAX_MEMS-1:0]           mem_state;
+  logic [MAX_MEMS-1:0]                 func_refused;
+  logic                                ucode_we;
+  logic                                ucode_bank;
+  logic [ELEM_W-1:0]                   ucode_addr;
+  ucode_t                              ucode_wdata;
+  ucode_t                              ucode_rdata;
+  first_fail_t [MAX_MEMS-1:0]          first_fail;
+  logic                                first_mem_valid;
+  logic [MEM_IDX_W-1:0]                first_mem;
+  fifo_entry_t                         fifo_head;
+  logic                                fifo_empty;
+  logic [FIFO_CNT_W-1:0]               fifo_count;
+  logic [FIFO_CNT_W-1:0]               fifo_free;
+  logic                                fifo_pop;
+  logic [MAX_MEMS-1:0][MAX_DATA_W-1:0] misr;
+  logic [MAX_MEMS-1:0][MAX_DATA_W-1:0] misr_expected;
+  logic [MAX_MEMS-1:0]                 misr_match;
+  sw_repair_t                          sw_repair;
+  rep_status_e                         sw_repair_status;
+  repair_t [MAX_MEMS-1:0]              repair_image;
+  logic [MAX_MEMS-1:0]                 fuse_error;
+  logic                                done_event;
+  logic                                fail_event;
+  logic                                repair_event;
+
+  ol_apb u_apb (
+    .clk_i              (clk_i),
+    .rst_ni             (ctrl_rst_n),
+    .psel_i             (psel_i),
+    .penable_i          (penable_i),
+    .pwrite_i           (pwrite_i),
+    .paddr_i            (paddr_i),
+    .pwdata_i           (pwdata_i),
+    .pstrb_i            (pstrb_i),
+    .pprot_i            (pprot_i),
+    .pready_o           (pready_o),
+    .prdata_o           (prdata_o),
+    .pslverr_o          (pslverr_o),
+    .tap_req_i          (tap_req),
+    .tap_rsp_o          (tap_rsp),
+    .cfg_o              (cfg),
+    .apply_i            (apply),
+    .pending_o          (cfg_pending),
+    .cmd_o              (run_cmd),
+    .abort_o            (run_abort),
+    .release_o          (mem_release),
+    .cmd_refused_i      (cmd_refused),
+    .run_active_i       (run_active),
+    .run_type_i         (run_type),
+    .run_pending_i      (run_pending),
+    .verdict_i          (verdict),
+    .mem_state_i        (mem_state),
+    .func_refused_i     (func_refused),
+    .ucode_we_o         (ucode_we),
+    .ucode_bank_o       (ucode_bank),
+    .ucode_addr_o       (ucode_addr),
+    .ucode_wdata_o      (ucode_wdata),
+    .ucode_rdata_i      (ucode_rdata),
+    .first_fail_i       (first_fail),
+    .first_mem_valid_i  (first_mem_valid),
+    .first_mem_i        (first_mem),
+    .fifo_head_i        (fifo_head),
+    .fifo_empty_i       (fifo_empty),
+    .fifo_count_i       (fifo_count),
+    .fifo_pop_o         (fifo_pop),
+    .misr_i             (misr),
+    .misr_match_i       (misr_match),
+    .misr_expected_o    (misr_expected),
+    .sw_repair_o        (sw_repair),
+    .sw_repair_status_i (sw_repair_status),
+    .repair_image_i     (repair_image),
+    .fuse_error_i       (fuse_error),
+    .done_event_i       (done_event),
+    .fail_event_i       (fail_event),
+    .repair_event_i     (repair_event),
+    .irq_done_o         (irq_done_o),
+    .irq_fail_o         (irq_fail_o),
+    .irq_repair_o       (irq_repair_o)
+  );
+
+  // Scheduler
+  collar_ctrl_t [MAX_MEMS-1:0] collar_ctrl;
+  collar_stat_t [MAX_MEMS-1:0] collar_stat;
+  logic                        resync;
+  logic                        march_start;
+  march_run_t                  march_run;
+  logic                        march_abort;
+  logic                        march_hold;
+  logic                        march_mask_we;
+  logic [MAX_MEMS-1:0]         march_mask;
+  logic                        march_busy;
+  logic                        march_done;
+  logic                        march_at_boundary;
+  logic                        march_credits_home;
+  logic [MAX_MEMS-1:0]         resp_idle;
+  logic [MAX_MEMS-1:0]         inflight;
+  logic                        run_start;
+  logic [MAX_MEMS-1:0]         run_mask;
+  logic                        boot_req;
+  logic                        boot_busy;
+  logic                        boot_done;
+
+  ol_sched #(
+    .NUM_MEMS (NUM_MEMS),
+    .GEOM     (GEOM)
+  ) u_sched (
+    .clk_i                (clk_i),
+    .rst_ni               (ctrl_rst_n),
+    .mem_rst_ni           (mem_rst_n),
+    .cfg_i                (cfg),
+    .apply_o              (apply),
+    .pending_i            (cfg_pending),
+    .cmd_i                (run_cmd),
+    .abort_i              (run_abort),
+    .release_i            (mem_release),
+    .cmd_refused_o        (cmd_refused),
+    .run_active_o         (run_active),
+    .run_type_o           (run_type),
+    .run_pending_o        (run_pending),
+    .verdict_o            (verdict),
+    .mem_state_o          (mem_state),
+    .func_refused_o       (func_refused),
+    .collar_ctrl_o        (collar_ctrl),
+    .collar_stat_i        (collar_stat),
+    .resync_o             (resync),
+    .run_start_o          (run_start),
+    .run_mask_o           (run_mask),
+    .march_start_o        (march_start),
+    .march_run_o          (march_run),
+    .march_abort_o        (march_abort),
+    .march_hold_o         (march_hold),
+    .march_mask_we_o      (march_mask_we),
+    .march_mask_o         (march_mask),
+    .march_busy_i         (march_busy),
+    .march_done_i         (march_done),
+    .march_at_boundary_i  (march_at_boundary),
+    .march_credits_home_i (march_credits_home),
+    .inflight_i           (inflight),
+    .resp_idle_i          (resp_idle),
+    .first_fail_i         (first_fail),
+    .misr_match_i         (misr_match),
+    .boot_req_o           (boot_req),
+    .boot_busy_i          (boot_busy),
+    .boot_done_i          (boot_done),
+    .done_event_o         (done_event),
+    .fail_event_o         (fail_event)
+  );
+
+  // March engine
+  test_op_t            op_issue;
+  logic [MAX_MEMS-1:0] credit;
+  logic                read_retire;
+
+  ol_march #(
+    .NUM_MEMS (NUM_MEMS)
+  ) u_march (
+    .clk_i           (clk_i),
+    .rst_ni          (ctrl_rst_n),
+    .start_i         (march_start),
+    .run_i           (march_run),
+    .abort_i         (march_abort),
+    .hold_i          (march_hold),
+    .pause_i         (1'b0),
+    .resync_i        (resync),
+    .mask_we_i       (march_mask_we),
+    .mask_i          (march_mask),
+    .credit_i        (credit),
+    .fifo_free_i     (fifo_free),
+    .read_retire_i   (read_retire),
+    .inj_valid_i     (1'b0),
+    .inj_op_i        ('0),
+    .inj_ready_o     (),
+    .ucode_we_i      (ucode_we),
+    .ucode_bank_i    (ucode_bank),
+    .ucode_addr_i    (ucode_addr),
+    .ucode_wdata_i   (ucode_wdata),
+    .ucode_rdata_o   (ucode_rdata),
+    .op_o            (op_issue),
+    .busy_o          (march_busy),
+    .done_o          (march_done),
+    .at_boundary_o   (march_at_boundary),
+    .credits_home_o  (march_credits_home),
+    .inflight_o      (inflight),
+    .element_o       ()
+  );
+
+  // Per-memory path: request stages, collar, return stages, comparator
+  cmp_t [MAX_MEMS-1:0] cmp;
+  logic [MAX_MEMS:0]   chain_link;
+  chain_ctrl_t         chain_ctrl;
+  logic [MAX_MEMS-1:0] chain_update;
+  repair_t [MAX_MEMS-1:0] mem_repair;
+
+  for (genvar mem = 0; mem < MAX_MEMS; mem++) begin : g_mem
+    if (mem < NUM_MEMS) begin : g_used
+      test_op_t     op_staged;
+      test_op_t     op_collar;
+      collar_ret_t  ret_collar;
+      collar_ret_t  ret_isolated;
+      collar_ret_t  ret_staged;
+      collar_ctrl_t ctrl_isolated;
+      collar_stat_t stat_collar;
+      chain_ctrl_t  chain_isolated;
+
+      ol_stage #(
+        .WIDTH  ($bits(test_op_t)),
+        .STAGES (int'(GEOM[mem].req_stages))
+      ) u_req_stage (
+        .clk_i   (clk_i),
+        .rst_ni  (ctrl_rst_n),
+        .clear_i (resync),
+        .data_i  (op_issue),
+        .data_o  (op_staged)
+      );
+
+      // Isolation toward the collar
+      always_comb begin
+        op_collar = op_staged;
+        op_collar.valid = op_staged.valid & ~ctrl_iso;
+        ctrl_isolated = ctrl_iso ? '0 : collar_ctrl[mem];
+        chain_isolated = chain_ctrl;
+        chain_isolated.shift = chain_ctrl.shift & ~ctrl_iso;
+        chain_isolated.capture = chain_ctrl.capture & ~ctrl_iso;
+      end
+
+      ol_collar #(
+        .MEM_INDEX (mem),
+        .GEOM      (GEOM[mem])
+      ) u_collar (
+        .clk_i          (clk_i),
+        .rst_ni         (mem_rst_n),
+        .ctrl_reset_i   (ctrl_iso),
+        .func_req_i     (func_req_i[mem]),
+        .func_we_i      (func_we_i[mem]),
+        .func_addr_i    (func_addr_i[mem]),
+        .func_wdata_i   (func_wdata_i[mem]),
+        .func_bmask_i   (func_bmask_i[mem]),
+        .func_ready_o   (func_ready_o[mem]),
+        .func_rvalid_o  (func_rvalid_o[mem]),
+        .func_err_o     (func_err_o[mem]),
+        .func_rdata_o   (func_rdata_o[mem]),
+        .mem_men_o      (mem_men_o[mem]),
+        .mem_wen_o      (mem_wen_o[mem]),
+        .mem_ren_o      (mem_ren_o[mem]),
+        .mem_addr_o     (mem_addr_o[mem]),
+        .mem_din_o      (mem_din_o[mem]),
+        .mem_bm_o       (mem_bm_o[mem]),
+        .mem_dout_i     (mem_dout_i[mem]),
+        .mem_repair_o   (mem_repair[mem]),
+        .op_i           (op_collar),
+        .ret_o          (ret_collar),
+        .ctrl_i         (ctrl_isolated),
+        .stat_o         (stat_collar),
+        .chain_i        (chain_isolated),
+        .chain_data_i   (chain_link[mem]),
+        .chain_data_o   (chain_link[mem+1]),
+        .chain_update_i (chain_update[mem] & ~ctrl_iso)
+      );
+
+      // Isolation toward the controller
+      always_comb begin
+        ret_isolated = mem_iso ? '0 : ret_collar;
+        collar_stat[mem] = stat_collar;
+        if (mem_iso) begin
+          collar_stat[mem] = '0;
+        end
+      end
+
+      ol_stage #(
+        .WIDTH  ($bits(collar_ret_t)),
+        .STAGES (int'(GEOM[mem].rsp_stages))
+      ) u_rsp_stage (
+        .clk_i   (clk_i),
+        .rst_ni  (ctrl_rst_n),
+        .clear_i (resync),
+        .data_i  (ret_isolated),
+        .data_o  (ret_staged)
+      );
+
+      assign credit[mem] = ret_staged.credit;
+
+      ol_resp #(
+        .MEM_INDEX (mem),
+        .GEOM      (GEOM[mem])
+      ) u_resp (
+        .clk_i       (clk_i),
+        .rst_ni      (ctrl_rst_n),
+        .resync_i    (resync),
+        .run_start_i (run_start & run_mask[mem]),
+        .op_i        (op_issue),
+        .ret_i       (ret_staged),
+        .misr_exp_i  (misr_expected[mem]),
+        .cmp_o       (cmp[mem]),
+        .misr_o      (misr[mem]),
+        .misr_match_o (misr_match[mem]),
+        .idle_o      (resp_idle[mem])
+      );
+
+      assign mem_rep_row_en_o[mem] = {mem_repair[mem].row1_en, mem_repair[mem].row0_en};
+      assign mem_rep_row_o[mem][0] = mem_repair[mem].row0;
+      assign mem_rep_row_o[mem][1] = mem_repair[mem].row1;
+      assign mem_rep_io_en_o[mem] = mem_repair[mem].io_en;
+      assign mem_rep_io_o[mem] = mem_repair[mem].io_idx;
+    end else begin : g_unused
+      assign credit[mem] = 1'b0;
+      assign cmp[mem] = '0;
+      assign misr[mem] = '0;
+      assign misr_match[mem] = 1'b0;
+      assign resp_idle[mem] = 1'b1;
+      assign collar_stat[mem] = '0;
+      assign chain_link[mem+1] = chain_link[mem];
+      assign mem_repair[mem] = '0;
+    end
+  end
+
+  // Fail records and the fail FIFO
+  ol_diag #(
+    .NUM_MEMS (NUM_MEMS)
+  ) u_diag (
+    .clk_i             (clk_i),
+    .rst_ni            (ctrl_rst_n),
+    .resync_i          (resync),
+    .run_start_i       (run_start),
+    .run_mask_i        (run_mask),
+    .log_en_i          (march_run.log),
+    .cmp_i             (cmp),
+    .first_fail_o      (first_fail),
+    .first_mem_valid_o (first_mem_valid),
+    .first_mem_o       (first_mem),
+    .fifo_head_o       (fifo_head),
+    .fifo_empty_o      (fifo_empty),
+    .fifo_count_o      (fifo_count),
+    .fifo_free_o       (fifo_free),
+    .fifo_pop_i        (fifo_pop),
+    .read_retire_o     (read_retire)
+  );
+
+  // Fuse reload and the repair chain
+  logic [MAX_MEMS-1:0] repair_loaded;
+  logic [MAX_MEMS-1:0] mem_offline;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < MAX_MEMS; idx++) begin
+      repair_loaded[idx] = (idx >= NUM_MEMS) | collar_stat[idx].repair_loaded;
+      mem_offline[idx] = (idx < NUM_MEMS) & (collar_stat[idx].mode != CM_SERVICE);
+    end
+  end
+
+  ol_repair #(
+    .NUM_MEMS (NUM_MEMS)
+  ) u_repair (
+    .clk_i         (clk_i),
+    .rst_ni        (ctrl_rst_n),
+    .fuse_req_o    (fuse_req_o),
+    .fuse_addr_o   (fuse_addr_o),
+    .fuse_ack_i    (fuse_ack_i),
+    .fuse_data_i   (fuse_data_i),
+    .boot_req_i    (boot_req),
+    .loaded_i      (repair_loaded),
+    .boot_busy_o   (boot_busy),
+    .boot_done_o   (boot_done),
+    .chain_o       (chain_ctrl),
+    .chain_data_i  (chain_link[MAX_MEMS]),
+    .chain_update_o (chain_update),
+    .fuse_error_o  (fuse_error),
+    .image_o       (repair_image),
+    .sw_repair_i   (sw_repair),
+    .sw_status_o   (sw_repair_status),
+    .mem_busy_i    (run_mask & {MAX_MEMS{run_active}}),
+    .mem_offline_i (mem_offline),
+    .repair_event_o (repair_event)
+  );
+
+  assign chain_link[0] = chain_ctrl.data;
+
+endmodule
