@@ -50,7 +50,7 @@ package ol_pkg;
   localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;
   localparam logic [IR_W-1:0] IR_ACCESS = 4'h8;
   localparam logic [IR_W-1:0] IR_BYPASS = 4'hF;
-  localparam logic [10:0] JEDEC_MANUF = 11'h4F5;
+  localparam logic [10:0] JEDEC_MANUF = 11'h000;
   localparam logic [11:0] IDCODE_PART = 12'hB15;
   localparam logic [3:0] IDCODE_VERSION = 4'h1;
 

@@ -1,0 +1,122 @@
+Olivenite-MBIST design notes
+============================
+
+These notes describe how the units of ``ol_mbist`` talk to each other. What is seen at the top
+ports and registers is specified in ``interface.rst``. Here we fix the contracts between units,
+cycle by cycle, so that each unit can be written and tested on its own.
+
+Every type named below lives in ``ol_pkg``. Memory ``m`` has the geometry ``GEOM[m]``: address
+bits ``A`` (8 to 13), data width ``W`` (8 to 64), column bits ``C`` (1 or 2), request stages
+``S_req`` and return stages ``S_rsp`` (0 to 2). Per-memory buses are ``MAX_DATA_W`` and
+``MAX_ADDR_W`` wide and the bits above a memory's own width are driven to zero and ignored.
+
+Resets and isolation
+--------------------
+
+``ol_rst_ctrl`` produces the controller reset ``ctrl_rst_n`` (every unit except the collars and
+the request and return stages' far side), the collar reset ``mem_rst_n``, and two isolation
+levels. When ``rst_ni`` falls alone, ``ctrl_iso`` is raised first, through a synchronizer, and
+the controller reset asserts one cycle after it. The same holds for ``mem_rst_ni`` alone with
+``mem_iso``. Both internal resets are released synchronously, and the isolation drops one cycle
+after the release. When both inputs are low together the internal resets assert at once, because
+the clock may not run at power-up.
+
+The top gates every controller-to-collar signal (test op valid, ``collar_ctrl_t``, chain shift,
+capture and update) with ``~ctrl_iso`` and every collar-to-controller signal (``collar_ret_t``,
+``collar_stat_t``) with ``~mem_iso``. A flop on one side of the boundary therefore never sees
+the other side's asynchronous reset assertion. The collars also read ``ctrl_iso`` as
+``ctrl_reset_i`` to learn that the controller is in reset.
+
+Test bus
+--------
+
+``ol_march`` drives ``op_o`` from a register. Each collar sees it ``S_req`` cycles later through
+``ol_stage``. ``ol_resp`` of every memory sees the op in the cycle it is issued, before the
+stages.
+
+A collar enqueues every op whose mask bit is set. When an indexed op (write or read) reaches
+the head of the queue with an index at or above the memory's word count, it is dropped without
+a macro access. Every op that leaves the queue, dropped or not, returns exactly one credit in
+``ret_o.credit`` in that cycle. The engine thus decrements the credit count of every masked
+memory for every op, and no op is ever lost from the count.
+
+The queue has ``QUEUE_DEPTH`` (8) entries. With two request and two return stages the credit
+round trip is at most seven cycles, so offline the engine never waits for a credit.
+
+A read leaves the queue in cycle ``u`` and reaches the macro in that cycle. The macro returns
+its data in ``u+1``, and the collar puts it on ``ret_o`` (valid, data) in ``u+1`` without a
+register. A fence leaves the queue in ``u`` and its beat (valid, fence) appears in ``u+1``, so a
+fence beat always follows the data of every read issued before it. ``ol_resp`` registers the
+beat on entry.
+
+Ownership and modes
+-------------------
+
+A collar is in one of three modes (``collar_mode_e``). In service it is a multiplexer. A
+``claim`` pulse moves it to claimed: from the next cycle every functional request is accepted at
+once and answered with an error, and ``stat_o.owned`` rises once the last accepted functional
+read has returned its data. The scheduler starts no op toward a collar before ``owned``. A
+``finish`` pulse moves a claimed collar to dirty: functional writes reach the macro again, and
+functional reads are answered with an error until a ``release_svc`` pulse returns the memory to
+service. The mode lives in the collar, so it survives the controller reset.
+
+``stat_o.refused`` pulses for every functional request answered with an error.
+``stat_o.test_idle`` is high when the queue is empty, no return beat is pending and no window
+restore is outstanding.
+
+Resynchronization
+-----------------
+
+After the release of either core reset the scheduler holds ``resync`` for ``RESYNC_CYCLES``
+cycles. During it the collars empty their test queues (not their own window restore) and drop
+pending beats, the stages clear, ``ol_march`` sets every credit count to ``QUEUE_DEPTH``,
+``ol_resp`` empties its expectation queue and ``ol_diag`` clears its reservation count. The
+scheduler then waits until every collar reports ``test_idle`` before it starts anything.
+
+Engine
+------
+
+``ol_march`` takes a ``march_run_t`` with ``start_i``. An element runs its operation slots
+``0`` to ``count_m1`` on each index from ``base_index`` to ``last_index`` (ascending) or the
+reverse (descending). Either order follows ``run.either_down``. The element number on the bus
+is the microcode address and the step is the slot. Compared reads go out as ``OP_READ``, or as
+``OP_READ_RAW`` when ``run.misr`` is set. The algorithm ends after the element whose ``last``
+bit is set, or after element 15.
+
+The engine issues an op only when every memory of the current mask has a credit. With
+``run.log`` set it also issues a compared read only if ``fifo_free_i`` is larger than its count
+of compared reads in flight, which rises at issue and falls with ``read_retire_i``.
+
+``hold_i`` stops issue at the next element boundary. ``at_boundary_o`` rises once issue has
+stopped there and every credit is home, and stays high until ``hold_i`` falls. While it is
+high the scheduler may replace the mask with ``mask_we_i``. ``pause_i`` stops issue at the next
+element boundary the same way. ``abort_i`` stops issue before the next op. ``done_o`` pulses
+once the run has ended, normally or by abort, and every credit is home. ``inflight_o[m]`` is
+high while memory ``m`` holds fewer than ``QUEUE_DEPTH`` credits.
+
+Comparator and diagnosis
+------------------------
+
+``ol_resp`` pushes an expectation for each issued op with its mask bit set whose kind is
+``OP_READ``, ``OP_READ_RAW`` or ``OP_FENCE``, skipping reads at an index at or above the
+memory's size. Each returning beat pops one. A read beat is compared with the word that
+``ol_test_data`` gives for the op's physical address and produces one ``cmp_o`` in the next
+cycle, with ``fail`` set when any bit within the width differs. A raw read beat is folded into
+the signature instead. ``idle_o`` is high when no expectation is queued.
+
+``ol_diag`` keeps a first-fail record per memory and the first failing memory, both cleared at
+``run_start_i`` for the memories in ``run_mask_i``. With ``log_en_i`` it pushes one fail FIFO
+entry per failing compare. ``read_retire_o`` pulses for every compared read of the run.
+
+Repair chain
+------------
+
+Each collar holds its active repair register and a chain segment of ``REPAIR_SEG_W`` bits in
+the ``repair_t`` layout. ``chain.capture`` copies every active register into its segment.
+``chain.shift`` shifts every segment right by one bit, the collar taking its input bit at the
+top and passing bit 0 on. ``ol_repair`` drives the input of collar 0 and reads the output of the
+last collar, so a full rotation takes ``NUM_MEMS * REPAIR_SEG_W`` shifts, and the bits of collar
+``m`` leave ``ol_repair``'s input side during shifts ``(NUM_MEMS-1-m) * REPAIR_SEG_W`` to
+``(NUM_MEMS-m) * REPAIR_SEG_W - 1``, least significant bit first. ``chain_update[m]`` loads
+collar ``m``'s active register from its segment in one cycle and sets its repair-loaded flag.
+Other collars never change.

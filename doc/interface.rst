@@ -1,0 +1,856 @@
+Olivenite-MBIST interface specification
+=======================================
+
+One instance of ``ol_mbist`` tests and repairs up to 16 single-port SRAM macros of one power
+domain. Each macro sits behind a collar that owns the macro's only port and decides, cycle by
+cycle, whether the functional logic or the test side uses it. A microcoded March engine issues
+one memory operation per clock to a batch of memories in lockstep. Read data is compared bit by
+bit, or folded into a signature, and fails are recorded for diagnosis and redundancy analysis.
+Repair is held in a register per collar that drives the macro's two spare-row and one spare-I/O
+inputs, loaded from the fuse box at every key-on. The same engine can test a live memory through
+an eight-word window while the collar serves functional accesses to that window from a shadow
+buffer.
+
+This document says what is seen at the ports and registers. Numbers that a test needs are given
+here once. The notation of the March elements is that of "March algorithms: element operation
+sequences and SAF/TF/CF fault coverage" (Section 1).
+
+Parameters and geometry
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Meaning
+   * - ``NUM_MEMS``
+     - 1 to 16
+     - number of collars and macros
+   * - ``GEOM[m].addr_bits``
+     - 8 to 13
+     - the macro has ``2**addr_bits`` words
+   * - ``GEOM[m].data_width``
+     - 8 to 64
+     - word width ``W``
+   * - ``GEOM[m].col_bits``
+     - 1 or 2
+     - low address bits that select the column, so a row holds 2 or 4 words
+   * - ``GEOM[m].req_stages``, ``GEOM[m].rsp_stages``
+     - 0 to 2
+     - register stages between the controller and the collar, each way
+
+The default ``GEOM`` (``ol_pkg::GEOM_MIXED``) is the sixteen-memory build. Memory 0 of it is
+4,096 words of 32 bits with 2 column bits and two stages each way. The one-memory build is
+``NUM_MEMS = 1`` with that memory 0.
+
+A physical address is ``{row, column}`` with the column in the low ``col_bits`` bits. Per-memory
+buses at the top are ``MAX_DATA_W`` (64) and ``MAX_ADDR_W`` (13) bits wide. Bits above a
+memory's own width or address size are ignored on inputs and driven to zero on outputs.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 64 MHz, also PCLK and the macros' clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - controller reset (PRESETn), asynchronous assertion
+   * - ``mem_rst_ni``
+     - in
+     - 1
+     - memory-side key-on reset of the collars
+   * - ``tck_i``, ``tms_i``, ``tdi_i``, ``trst_ni``
+     - in
+     - 1
+     - IEEE 1149.1 test access port, TCK up to 16 MHz and asynchronous to ``clk_i``
+   * - ``tdo_o``, ``tdo_en_o``
+     - out
+     - 1
+     - TDO, changing on the falling edge of TCK, and its enable (high in Shift-IR and Shift-DR)
+   * - ``strap_i``
+     - in
+     - 2
+     - instance number, seen in the IDCODE
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - APB4
+     - 12-bit address, 32-bit data
+   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
+     - out
+     - APB4
+     -
+   * - ``irq_done_o``, ``irq_fail_o``, ``irq_repair_o``
+     - out
+     - 1
+     - level interrupts
+   * - ``fuse_req_o``, ``fuse_addr_o``
+     - out
+     - 1, 5
+     - fuse word request and word address
+   * - ``fuse_ack_i``, ``fuse_data_i``
+     - in
+     - 1, 32
+     - fuse acknowledge, a one-cycle pulse that carries the word
+   * - ``func_req_i``, ``func_we_i``
+     - in
+     - per memory
+     - functional request and write
+   * - ``func_addr_i``, ``func_wdata_i``, ``func_bmask_i``
+     - in
+     - per memory
+     - address, write data and bit write mask (1 writes the bit)
+   * - ``func_ready_o``
+     - out
+     - per memory
+     - the collar accepts the request in this cycle (may depend on the request)
+   * - ``func_rvalid_o``, ``func_rdata_o``, ``func_err_o``
+     - out
+     - per memory
+     - response, exactly one cycle after the transfer
+   * - ``mem_men_o``, ``mem_wen_o``, ``mem_ren_o``
+     - out
+     - per memory
+     - macro enable, write enable and read enable
+   * - ``mem_addr_o``, ``mem_din_o``, ``mem_bm_o``
+     - out
+     - per memory
+     - macro address, data in and bit write mask
+   * - ``mem_dout_i``
+     - in
+     - per memory
+     - macro data out, valid in the cycle after a read
+   * - ``mem_rep_row_en_o``, ``mem_rep_row_o``
+     - out
+     - per memory, 2 each
+     - spare row enables and the row addresses they replace
+   * - ``mem_rep_io_en_o``, ``mem_rep_io_o``
+     - out
+     - per memory
+     - spare I/O enable and the bit index it replaces
+
+Repair outputs as the macro sees them
+-------------------------------------
+
+A macro with redundancy has two spare rows and one spare I/O. When ``mem_rep_row_en_o[k]`` is
+high, every access whose row equals ``mem_rep_row_o[k]`` goes to spare row ``k`` instead of the
+array row. Spare row 0 wins if both entries name the same row. When ``mem_rep_io_en_o`` is high,
+bit ``mem_rep_io_o`` of every word is stored in and read from the spare I/O column. A spare holds
+no defined data until it is written.
+
+Clocks and resets
+-----------------
+
+Everything except the TAP runs on ``clk_i``. The TAP state machine, its instruction register
+and the shift stages of its data registers run on ``tck_i``.
+
+All three resets are asserted asynchronously and released synchronously inside the block. Each
+can be asserted alone.
+
+``trst_ni`` alone puts the TAP in Test-Logic-Reset with IDCODE selected. A register access whose
+Update-DR has completed still executes in the core exactly once, with the shifted data, and its
+result is discarded.
+
+``rst_ni`` alone resets the controller (every unit except the collars). Any run is aborted.
+Verdicts, records and configuration return to their reset values. The collars keep their mode,
+their repair registers and their repair-loaded flags, and functional traffic to memories in
+service goes on within its wait bound throughout. A claimed memory stays claimed while the
+controller is in reset and becomes dirty after it (see below). A collar with an open window
+treats the reset as an abort: it drops its queued test operations, restores the window from its
+shadow buffer on its own and returns the words to service.
+
+``mem_rst_ni`` alone resets the collars, including their repair registers and repair-loaded
+flags. Functional data is void afterwards and a live window is dropped without restore. The
+controller ends a run that was using the collars with the aborted verdict for the memories of
+the batch. Each collar holds ``func_ready_o`` low until its repair has been reloaded.
+
+After the release of either core reset the controller resynchronizes with the collars before it
+issues any test operation. Whenever the controller is out of reset and some collar has not
+loaded its repair since its own reset, a boot run loads exactly those collars from the fuse box.
+A boot run cut short by ``rst_ni`` is therefore simply run again. With a fuse box that
+acknowledges every request within 16 cycles, ``func_ready_o`` of every collar is high within
+2,048 cycles after the later of the two releases.
+
+No port accepts a transfer while the logic behind it is in reset. ``pready_o`` is low while the
+controller is in reset and rises within 4 cycles after ``rst_ni`` is released. A TAP access
+started while the controller is in reset does nothing and reports not-ready with the reset flag.
+A collar in reset drives ``func_ready_o`` low.
+
+Functional port
+---------------
+
+A transfer is a cycle with ``func_req_i`` and ``func_ready_o`` both high. The response of a read
+transfer comes exactly one cycle later with ``func_rvalid_o`` high. A refused transfer (read or
+write) gets ``func_err_o`` high exactly one cycle later, and a refused read returns zero data.
+Unrefused writes get no response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Collar mode
+     - Reads
+     - Writes
+     - ``func_ready_o``
+   * - in service
+     - macro data, or shadow data for a redirected window word
+     - to the macro, or to the shadow entry with the bit mask
+     - high, except the waits listed below
+   * - claimed
+     - refused
+     - refused
+     - high
+   * - dirty
+     - refused
+     - to the macro
+     - high
+   * - collar reset or repair not loaded
+     - none
+     - none
+     - low
+
+In service with no window the collar is a multiplexer: a transfer reaches the macro in the
+cycle it is accepted and read data returns from the macro in the next cycle.
+
+A memory is claimed when it joins an offline batch. From the cycle after the claim every
+functional request is refused. The test side owns the macro one cycle after the last accepted
+functional read before the claim has returned its data, so a claim never waits on traffic. When
+the batch ends the memory becomes dirty, because the test has overwritten it. Dirty memories
+accept functional writes and refuse reads until software writes ``RELEASE``, which returns them
+to service. A memory claimed when the controller reset asserts becomes dirty once the controller
+is out of reset. Every refused request sets the memory's bit in ``REFUSED``.
+
+In service with a live window, ``func_ready_o`` can be low in three cases:
+
+- the request addresses a word whose save read has been issued and whose data has not yet
+  arrived (one cycle, because the shadow buffer sits in the collar),
+- the collar takes one cycle for a test-side operation that functional requests have blocked for
+  two consecutive cycles (see the window protocol),
+- the collar is in reset or has no repair loaded.
+
+No functional request to a memory in service waits more than four cycles.
+
+Test operations
+---------------
+
+Address map
+~~~~~~~~~~~
+
+The engine steps a linear index. Column-fast addressing uses the index as the physical address.
+Row-fast addressing rotates it so that the row changes fastest. With ``A`` address bits and ``C``
+column bits, the row-fast address is ``{index[A-C-1:0], index[A-1:A-C]}``. A batch shares one
+index sequence sized for its largest memory, and a collar drops every index at or above its own
+word count.
+
+Data backgrounds
+~~~~~~~~~~~~~~~~
+
+Bit ``i`` of the background word at row ``r`` and column ``c`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Background
+     - Code
+     - Bit ``i``
+   * - solid
+     - 0
+     - 0
+   * - checkerboard
+     - 1
+     - ``r[0] ^ c[0] ^ i[0]``
+   * - row stripes
+     - 2
+     - ``r[0]``
+   * - column stripes
+     - 3
+     - ``c[0] ^ i[0]``
+
+A ``w0`` or ``r0`` writes or expects the background, and ``w1`` or ``r1`` its complement.
+
+Microcode
+~~~~~~~~~
+
+One 13-bit microcode word describes one March element.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - order
+     - 0 ascending, 1 descending, 2 either (3 is treated as ascending)
+   * - 3:2
+     - count
+     - number of operations minus one (1 to 4 operations)
+   * - 4
+     - last
+     - last element of the algorithm
+   * - 5 + 2k
+     - kind of slot ``k``
+     - 0 write, 1 read
+   * - 6 + 2k
+     - polarity of slot ``k``
+     - 0 for the background, 1 for its complement
+
+An element runs its slots 0 to count on one index before it moves to the next index. Either-order
+elements run ascending when ``ALG.either_down`` is 0 and descending otherwise. The algorithm ends
+after the element whose last bit is set, or after element 15. Elements are numbered by their
+microcode address, and operations by their slot number (the step).
+
+The ROM holds March C- exactly as the March algorithm article gives it in its Section 3,
+``{⇕(w0); ⇑(r0,w1); ⇑(r1,w0); ⇓(r0,w1); ⇓(r1,w0); ⇕(r0)}``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Notation
+     - Word
+   * - 0
+     - ⇕(w0)
+     - ``0x0002``
+   * - 1
+     - ⇑(r0,w1)
+     - ``0x0124``
+   * - 2
+     - ⇑(r1,w0)
+     - ``0x0064``
+   * - 3
+     - ⇓(r0,w1)
+     - ``0x0125``
+   * - 4
+     - ⇓(r1,w0)
+     - ``0x0065``
+   * - 5
+     - ⇕(r0)
+     - ``0x0032``
+
+The "MBIST test principles, Part 1" primer (Section 2.2) writes the first element as ascending
+and the last as descending. We follow the March algorithm article and leave both to the
+either-order bit. A second ROM program, the retention pass, is ``{⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1)}``
+with a pause before each read element.
+
+The microcode RAM has two banks of 16 words. ``ALG.select`` picks the ROM (0), RAM bank 0 (1),
+RAM bank 1 (2) or the retention pass (3).
+
+Runs
+----
+
+Run types and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Started by
+     - Effect
+   * - boot
+     - hardware, whenever a collar has no repair loaded
+     - loads repair from the fuse box into those collars
+   * - production
+     - ``CMD`` with run 1
+     - offline, destructive test of a group, optionally with BIRA, fail logging, retention and
+       MISR
+   * - in-field
+     - ``CMD`` with run 2
+     - window walk over the in-field group's memories, one memory at a time
+
+One run executes at a time. One request per type can be pending, and a second start of a pending
+type is refused. When the block is idle, boot goes first, then production, then in-field.
+
+Batches and the power budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every memory has a group number and a power weight. A production run for group ``g`` takes the
+group's untested memories in index order into a batch while the sum of their weights stays within
+the budget, and stops at the first memory that does not fit. A memory whose weight alone exceeds
+the budget is not tested and gets the skipped verdict. With fail logging on, every batch holds
+one memory. A batch runs the whole algorithm in lockstep, so the batch takes as long as its
+largest memory. The sum of the weights of memories that have test operations in flight never
+exceeds the active budget.
+
+Verdicts
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Verdict
+     - Meaning
+   * - 0
+     - none
+     - not tested since reset or since its group's run started
+   * - 1
+     - pass
+     - no compare failed (and in MISR mode with checking, the signature matched)
+   * - 2
+     - fail
+     - at least one compare failed, or the signature did not match
+   * - 3
+     - skipped
+     - its weight alone exceeds the budget
+   * - 4
+     - cancelled
+     - taken out of its batch by a power or group commit
+   * - 5
+     - aborted
+     - its batch was aborted, or ``mem_rst_ni`` asserted during it
+
+Abort
+~~~~~
+
+``CMD.abort`` ends the active run at its next safe point. Offline, no operation issues after the
+abort, the operations already issued complete, and the batch's memories get the aborted verdict.
+In-field, the engine skips the window's remaining test operations and closes the window, so an
+abort never waits on a full fail FIFO. An abort with no run active clears the pending requests.
+The done interrupt is raised at the end of every production or in-field run, aborted or not.
+
+Response analysis and diagnosis
+-------------------------------
+
+Each returning word is compared bit by bit with the expected word, and the fail mask is their
+XOR within the word width. The first failing compare of each memory in a run is kept as its
+first-fail record: physical address, expected word, actual word, element and step. The first
+failing memory of the run is kept too, the lowest index winning a tie.
+
+With fail logging on, every failing compare also enters the fail FIFO (16 entries): memory,
+physical address, element, step and fail mask. Software pops it through ``FIFO_POP``. The engine
+issues a read only while the FIFO's free entries exceed the reads in flight, so no fail is ever
+lost. When the FIFO fills, the engine stops and resumes at exactly the operation it stopped at
+once software pops, also when the FIFO fills on the last address of an element.
+
+In MISR mode reads are not compared. Each returned word ``d`` updates a ``W``-bit signature
+``S``, cleared at the run start: ``S' = ({S[W-2:0], 0} ^ (S[W-1] ? 0x1B : 0) ^ d)`` within ``W``
+bits. With checking on, a signature that differs from the memory's ``MISR_EXP`` at the end of
+the run gives the fail verdict.
+
+Redundancy analysis
+-------------------
+
+A production run with BIRA disables the repair outputs of its memories from the claim to the end
+of the run, so the analysis sees every original fault, and then replaces the whole repair
+register with the new assignment. An unrepairable memory keeps its old repair and raises the
+repair interrupt.
+
+The analysis works per memory. A word with two or more failing bits needs a spare row for its
+row. A bit position (I/O) that fails in more rows than there are spare rows needs the spare I/O.
+Other fails go into a table of up to eight distinct (row, bit) entries, and more are recorded as
+an overflow. At the end of the run the spare I/O candidates are tried in order: the one that is
+needed if any, else none, then each bit of the table in table order. For each candidate the rows
+still uncovered are counted, and the first candidate that leaves at most two rows is taken. The
+memory is repairable if one is found. A memory with a table overflow is reported unrepairable.
+
+The target is measured on random fail maps of a 4,096-word, 32-bit memory with 4 words per row.
+Each map has ``k`` single-bit fails at uniform random words and bits, ``k`` uniform from 0 to 6.
+With probability 0.25 one bit position also fails in ``r`` random words, ``r`` uniform from 1 to
+8. With probability 0.25 one random word also has two failing bits. The verdict must match an
+exhaustive search over every choice of at most two rows and at most one I/O, and a repairable
+verdict must come with an assignment that covers every fail, on at least 99.5% of 20,000 maps at
+fixed seeds.
+
+Repair
+------
+
+Repair register and fuse record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each collar holds a repair register with two row entries (enable, row) and one I/O entry
+(enable, bit index). The fuse box stores one record per memory, word ``2m`` and word ``2m+1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 11:0
+     - row of entry 0
+   * - 0
+     - 12
+     - entry 0 enable
+   * - 0
+     - 24:13
+     - row of entry 1
+   * - 0
+     - 25
+     - entry 1 enable
+   * - 0
+     - 31:26
+     - spare I/O bit index
+   * - 1
+     - 0
+     - spare I/O enable
+   * - 1
+     - 23:1
+     - zero
+   * - 1
+     - 31:24
+     - parity, the XOR of the other seven bytes of the record
+
+A record whose parity does not match, or whose zero field is not zero, is bad: that memory gets
+no repair and its bit in ``FUSE_ERR`` is set. An all-zero record is a valid record without
+repair. ``REPAIR_W0`` and ``REPAIR_W1`` show the repair last written to the selected memory in
+this format, ready for fuse programming.
+
+The fuse box interface is a request held high with a stable word address until a one-cycle
+acknowledge carries the data. The request then drops for at least one cycle.
+
+Software repair
+~~~~~~~~~~~~~~~
+
+``SW_REPAIR`` writes one entry of one memory's repair register. For a memory that is claimed or
+dirty any entry can be written. If a run is testing that memory, the change waits until its batch
+has ended, so a remap never appears in the middle of an element. For a memory in service only a
+new row repair in a free entry (target 3, "any free row") is accepted, and it is applied through
+a repair window: the window opens over the aligned block of words that holds the row, the repair
+register changes while those words are redirected, and the restore writes their data into the
+spare row. Rewriting or clearing an enabled entry, and any spare I/O change, are refused for a
+memory in service. A request for a free row when both entries are enabled is refused and raises
+the repair interrupt.
+
+In-field windows
+----------------
+
+An in-field run walks the in-field group's memories one at a time in index order, skipping a
+memory whose weight alone exceeds the budget. It always uses column-fast addressing. For a memory
+of ``n`` words it tests windows of eight consecutive words at bases 0, 4, 8 and so on up to
+``n-8``, so consecutive windows overlap by half and coupling across a window edge is exercised.
+
+The engine sends window commands in the collar's in-order test queue: open (save words base to
+base+7), slide (restore the four leaving words, then save the four entering words) and close
+(restore all). Each window runs the active algorithm's elements on its eight words and ends with
+a fence, whose beat comes back once everything before it has reached the macro. The slide or
+close is sent only after the fence beat and the compares of all the window's reads have come
+back.
+
+Each window word has its own state. It is redirected from the cycle its save read is issued. A
+functional access to it waits while the save data is in flight, and afterwards the shadow entry
+is the master copy: reads return it and writes update it with their bit mask. The word returns
+to service in the cycle its restore write is issued, and later accesses reach the macro behind
+that write. Test operations only reach redirected words. Save, restore and test operations use
+the macro only in a cycle with no functional request at the collar. When functional requests
+have blocked a pending test-side operation for two consecutive cycles, the collar holds
+``func_ready_o`` low for one cycle and issues that operation.
+
+A window fail with soft repair enabled keeps the failing row redirected. A spare row is taken
+from the collar's own repair register, the elements are run again on the window once, and the
+slide or close then writes the row's data into the spare row. With no free spare row, or a fail
+in a spare row, the run raises the repair interrupt and goes on.
+
+A memory's in-field verdict is fail if any compare in any of its windows failed. Faults whose
+effect in an in-field run depends on how functional and test operations interleave (coupling
+across a window edge) are used only in offline tests.
+
+Configuration changes in operation
+----------------------------------
+
+Software writes a shadow copy of every configuration field. Writing ``CMD.commit`` marks each
+field group whose shadow differs from its active copy as pending, and the group moves to the
+active copy at its boundary. While a group is pending, writes to its shadow registers are
+refused with ``pslverr_o``, and while the algorithm group is pending, writes to the microcode RAM
+are refused too. A commit with no run active applies at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Boundary
+   * - power
+     - ``BUDGET``, ``MEM_CFG`` (weights and groups)
+     - next element boundary of an offline batch, next window in-field. The engine stops issuing
+       and waits until every issued operation has executed, then the new values apply. A batch
+       member that has left the group, or no longer fits in index order, stops with the
+       cancelled verdict.
+   * - algorithm
+     - ``ALG``
+     - next run start offline, next window in-field
+   * - run
+     - ``MODE``, ``RET_DELAY``
+     - next run start
+   * - window
+     - ``SOFT_REPAIR``
+     - next window
+
+Writes to the microcode RAM bank that the active ``ALG.select`` names are refused while a run is
+active. A repair written by software applies as described under Software repair.
+
+Registers
+---------
+
+All registers are 32 bits wide and word aligned. Unlisted addresses, writes to read-only
+registers and refused writes complete with ``pslverr_o`` high and change nothing. Reads of
+write-only registers return zero. ``pstrb_i`` selects the bytes written in read-write registers.
+A write to ``CMD``, ``RELEASE``, ``SW_REPAIR`` or a microcode word with ``pstrb_i`` other than
+``0xF`` is refused. ``pprot_i`` is ignored. The APB slave answers with no wait state outside
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x4F4C0001``
+     - block identifier and version
+   * - 0x004
+     - ``CMD``
+     - WO
+     - 0
+     - [1:0] run (1 production, 2 in-field), [7:4] group for production, [8] BIRA, [9] fail
+       logging, [10] retention, [11] MISR, [12] MISR check, [16] abort, [24] commit
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] run active, [2:1] active run type, [3] boot pending, [4] production pending, [5]
+       in-field pending, [8] power pending, [9] algorithm pending, [10] run pending, [11] window
+       pending, [13:12] software repair status, [16] fail FIFO empty, [21:17] fail FIFO count,
+       [24] first failing memory valid, [31:28] first failing memory
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] done, [1] fail, [2] repair exhausted
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [2:0] enables, same layout
+   * - 0x014
+     - ``BUDGET``
+     - RW, power
+     - ``0xFF``
+     - [7:0] power budget
+   * - 0x018
+     - ``ALG``
+     - RW, algorithm
+     - 0
+     - [1:0] select, [3:2] background, [4] either_down
+   * - 0x01C
+     - ``MODE``
+     - RW, run
+     - 0
+     - [0] address mode (0 column-fast, 1 row-fast), [7:4] in-field group
+   * - 0x020
+     - ``SOFT_REPAIR``
+     - RW, window
+     - 0
+     - [0] soft repair enable
+   * - 0x024
+     - ``RET_DELAY``
+     - RW, run
+     - 0
+     - [31:0] retention pause in cycles
+   * - 0x028
+     - ``MEM_SEL``
+     - RW
+     - 0
+     - [3:0] memory shown at 0x100 to 0x12C
+   * - 0x02C
+     - ``RELEASE``
+     - WO
+     - 0
+     - [15:0] 1 returns a dirty memory to service
+   * - 0x030
+     - ``REFUSED``
+     - W1C
+     - 0
+     - [15:0] a functional request to the memory was refused
+   * - 0x034
+     - ``VERDICT_LO``
+     - RO
+     - 0
+     - verdict of memory ``m`` (0 to 7) in bits [4m+2:4m]
+   * - 0x038
+     - ``VERDICT_HI``
+     - RO
+     - 0
+     - verdict of memory ``m`` (8 to 15) in bits [4(m-8)+2:4(m-8)]
+   * - 0x03C
+     - ``FIFO_POP``
+     - RO, pops
+     - 0
+     - reading pops the oldest entry: [12:0] address, [16:13] element, [18:17] step, [23:20]
+       memory, [31] valid. An empty FIFO reads zero and pops nothing.
+   * - 0x040
+     - ``FIFO_MASK_LO``
+     - RO
+     - 0
+     - fail mask [31:0] of the entry last popped
+   * - 0x044
+     - ``FIFO_MASK_HI``
+     - RO
+     - 0
+     - fail mask [63:32] of the entry last popped
+   * - 0x048
+     - ``FUSE_ERR``
+     - RO
+     - 0
+     - [15:0] the memory's fuse record was bad at its last boot
+   * - 0x04C
+     - ``SW_REPAIR``
+     - WO
+     - 0
+     - [3:0] memory, [5:4] target (0 row entry 0, 1 row entry 1, 2 spare I/O, 3 any free row),
+       [6] enable, [19:8] row or, for the I/O, bit index in [13:8]. Refused while a software
+       repair is busy.
+   * - 0x080 + 4m
+     - ``MEM_CFG[m]``
+     - RW, power
+     - 0
+     - [3:0] power weight, [11:8] group
+   * - 0x100
+     - ``MEM_STATUS``
+     - RO
+     - 0
+     - selected memory: [2:0] verdict, [6:4] state (0 service, 1 claimed, 2 offline, 3 window,
+       4 repairing, 5 dirty), [9] fuse error, [10] signature matches ``MISR_EXP``
+   * - 0x104
+     - ``FF_INFO``
+     - RO
+     - 0
+     - first-fail record: [12:0] address, [19:16] element, [21:20] step, [31] valid
+   * - 0x108, 0x10C
+     - ``FF_EXP_LO``, ``FF_EXP_HI``
+     - RO
+     - 0
+     - expected word of the first fail
+   * - 0x110, 0x114
+     - ``FF_ACT_LO``, ``FF_ACT_HI``
+     - RO
+     - 0
+     - actual word of the first fail
+   * - 0x118, 0x11C
+     - ``MISR_LO``, ``MISR_HI``
+     - RO
+     - 0
+     - signature
+   * - 0x120, 0x124
+     - ``MISR_EXP_LO``, ``MISR_EXP_HI``
+     - RW
+     - 0
+     - expected signature, read at the end of the run
+   * - 0x128, 0x12C
+     - ``REPAIR_W0``, ``REPAIR_W1``
+     - RO
+     - 0
+     - repair last written to the memory, in fuse record format
+   * - 0x200 + 4e
+     - ``UCODE0[e]``
+     - RW
+     - 0
+     - microcode RAM bank 0, element ``e`` (0 to 15), bits [12:0]
+   * - 0x240 + 4e
+     - ``UCODE1[e]``
+     - RW
+     - 0
+     - microcode RAM bank 1
+
+A ``CMD`` write is handled in this order: commit, abort, start. A start of a run type that is
+already pending, a run value of 3, and a start while a commit of the same write is refused are
+refused with ``pslverr_o``. ``sw/ol_regs.h`` gives every address and field for software.
+
+Register accesses from APB and from the TAP reach the same register file, one access per cycle.
+When both arrive in the same cycle the APB access goes first and the TAP access takes the next
+free cycle. An APB transfer leaves at least its setup cycle free, so a TAP access never waits
+more than one cycle.
+
+Interrupts
+----------
+
+Each interrupt output is its ``IRQ_STATUS`` bit AND its ``IRQ_ENABLE`` bit. The status bits are
+set by events and cleared by writing one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - done
+     - a production or in-field run ended, normally or by abort
+   * - fail
+     - a production run ended with a fail verdict, or an in-field window found a fail
+   * - repair exhausted
+     - a free spare row was needed and none was left, or BIRA found a memory unrepairable
+
+JTAG
+----
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. Capture-IR loads ``0101``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Code
+     - Data register
+   * - IDCODE
+     - ``0001``
+     - 32-bit IDCODE, selected in Test-Logic-Reset
+   * - ACCESS
+     - ``1000``
+     - 46-bit register access word
+   * - BYPASS
+     - ``1111`` and every other code
+     - one-bit bypass
+
+The IDCODE is ``{version 0x1, part 0xB15 followed by 2'b00 and strap_i, manufacturer 11'h000,
+1}``. The SoC integrator replaces the manufacturer field with its own JEDEC code.
+
+The access word is shifted least significant bit first: [31:0] write data, [43:32] register
+address, [44] write, [45] valid. Update-DR of a word with valid set starts one register access,
+handed to the core through a four-phase request and acknowledge with the data held stable. A word
+with valid clear starts nothing, so a host can poll. Capture-DR loads: [31:0] read data of the
+last completed access, [32] ready (the last access has completed), [33] overrun (an Update-DR
+with valid set arrived while an access was in flight and was dropped, cleared by this capture),
+[34] error (the last access was refused), [35] the controller is in reset, [45:36] zero.
+
+At TCK up to 16 MHz with ``clk_i`` at 64 MHz, the result of an access is ready at a Capture-DR
+that follows its Update-DR after at least 4 TCK cycles in Run-Test/Idle.
+
+Four instances share one JTAG chain by connecting each TDO to the next TDI, each with its own
+strap value.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured between
+   * - Offline March C- on memory 0 (4,096 words, two stages each way) within 10n + 64 = 41,024
+       cycles
+     - the APB access cycle of the ``CMD`` start write and the first cycle ``irq_done_o`` is high,
+       the memory alone in its group, repair loaded and the block idle
+   * - A mixed batch within 10 times its largest word count plus 64 cycles
+     - the same events
+   * - In-field March C- over the same memory within 220,000 cycles, under 50% random functional
+       load, and no functional request waiting more than four cycles
+     - the same events. Load: in each cycle a request with probability 0.5, half reads and half
+       writes, at uniform addresses. The wait of a request is the number of cycles it is held
+       with ``func_ready_o`` low.
+   * - BIRA verdict and covering assignment agree with exhaustive search on at least 99.5% of
+       20,000 random fail maps
+     - the fail-map distribution given under Redundancy analysis
