@@ -1,0 +1,64 @@
+# Synthesis of the full design at the slow corner
+
+array set opt {-threads 1 -resets {} -lefs {}}
+array set opt $argv
+foreach key {-top -list -sdc -out -libs} {
+  if {![info exists opt($key)]} {
+    puts stderr "synth.tcl: $key is missing"
+    exit 2
+  }
+}
+
+# libraries
+set_thread_count $opt(-threads)
+foreach lib [split $opt(-libs) ,] {
+  read_liberty $lib
+}
+foreach lef [split $opt(-lefs) ,] {
+  read_lef $lef
+}
+
+# sources, from the file list
+# Only +incdir+ and plain file names are taken, relative to the list.
+set base [file dirname $opt(-list)]
+set sources {}
+set handle [open $opt(-list)]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim [regsub {//.*$} $line ""]]
+  if {$line eq ""} {
+    continue
+  }
+  if {[regexp {^\+incdir\+(.+)$} $line -> dirs]} {
+    foreach dir [split [string trimright $dirs +] +] {
+      read_rtl -include [file join $base $dir]
+    }
+  } elseif {[string match {[-+]*} $line]} {
+    puts stderr "synth.tcl: cannot take this line of $opt(-list): $line"
+    exit 2
+  } else {
+    lappend sources [file join $base $line]
+  }
+}
+close $handle
+read_rtl -top $opt(-top) {*}$sources
+
+# constraints and rules
+if {$opt(-resets) ne ""} {
+  set_reset_inputs [split $opt(-resets) ,]
+}
+set_design_rules -same_polarity
+read_sdc $opt(-sdc)
+
+synthesize
+
+# reports
+report_results > $opt(-out)/results.rpt
+report_cell_usage > $opt(-out)/area.rpt
+report_checks -path_count 20 > $opt(-out)/timing.rpt
+write_netlist $opt(-out)/$opt(-top).v
+
+set slack [sta::worst_slack -max]
+if {$slack < 0} {
+  puts stderr "synth.tcl: the clock is missed, worst slack $slack"
+  exit 1
+}
