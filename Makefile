@@ -1,0 +1,111 @@
+# Olivenite-MBIST build and test targets
+
+SHELL = /bin/bash
+.SHELLFLAGS = -o pipefail -c
+.DEFAULT_GOAL = help
+
+# design
+TOP = ol_mbist
+CONFIGS = 1 16
+RTL_F = rtl/ol_mbist.f
+LINT_WAIVERS = rtl/ol_lint.vlt
+ELAB_BLACKBOX =
+SDC = syn/ol_mbist.sdc
+
+# verification
+TB_F = dv/tb/tb.f
+MODEL_C = $(wildcard dv/model/*.c)
+TEST_LIST = dv/tests/tests.list
+TEST_TIMEOUT = 300
+MURPHI_MODELS = $(wildcard dv/murphi/*.m)
+MODEL_TIMEOUT = 300
+MUTANT_TABLE = dv/mutants/mutants.tsv
+MUTANT_UNITS = dv/mutants/units_enabled
+
+# synthesis at the slow corner, with the PDK from the environment
+PDK_STDCELL = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SYNTH_LIBS = $(PDK_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYNTH_LEFS = $(PDK_STDCELL)/lef/sg13g2_tech.lef $(PDK_STDCELL)/lef/sg13g2_stdcell.lef
+RESETS = rst_ni mem_rst_ni trst_ni
+
+# open tools
+VERILATOR = verilator
+SLANG = slang
+PYTHON = python3
+
+BUILD = build
+SYNTH_OUT = $(BUILD)/synth
+JOBS := $(shell nproc)
+
+include tools/tools.mk
+
+RUNNER = $(PYTHON) dv/tests/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+  --configs '$(CONFIGS)' --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
+
+LINT_RUNS = $(addprefix lint-,$(CONFIGS))
+ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
+MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
+
+.PHONY: help ci lint test elab mutants model synth check-tools tool-versions
+.PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
+
+help:
+	@echo "make ci        lint, test, elab and mutants, as CI runs them"
+	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS)"
+	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
+	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make mutants   the enabled rows of $(MUTANT_TABLE)"
+	@echo "make model     the Murphi models in dv/murphi"
+	@echo "make synth     synthesis of the 16-memory build at 64 MHz, reports in $(SYNTH_OUT)"
+	@echo "make check-tools, make tool-versions"
+
+ci: lint test elab mutants
+
+# lint
+lint: $(LINT_RUNS)
+
+$(LINT_RUNS): lint-%:
+	@echo "lint NUM_MEMS=$*"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GNUM_MEMS=$* $(LINT_WAIVERS) -F $(RTL_F)
+	$(SLANG) --quiet -Werror --top $(TOP) -G NUM_MEMS=$* -F $(RTL_F)
+
+# simulation
+test:
+	$(RUNNER) --rtl $(RTL_F) --out $(BUILD)/test $(TEST_LIST)
+
+# synthesis lint
+elab: $(ELAB_RUNS)
+
+$(ELAB_RUNS): elab-%:
+	@echo "elab NUM_MEMS=$*"
+	$(SYNTH_LINT) -G NUM_MEMS=$*
+
+# mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
+	  --rtl $(RTL_F) --tests $(TEST_LIST) --out $(BUILD)/mutants --jobs $(JOBS) -- $(RUNNER)
+
+# Murphi models
+# A model that runs past MODEL_TIMEOUT seconds fails and must be cut down.
+model: $(MODEL_RUNS)
+	@test -n "$(MURPHI_MODELS)" || { echo "no Murphi model in dv/murphi"; exit 1; }
+
+$(MODEL_RUNS): model-%:
+	@command -v rumur >/dev/null || { apt-get update && DEBIAN_FRONTEND=noninteractive apt-get install -y rumur; }
+	@mkdir -p $(BUILD)/model
+	rumur --output $(BUILD)/model/$*.c $(filter %/$*.m,$(MURPHI_MODELS))
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* | tee $(BUILD)/model/$*.log
+
+# synthesis
+synth:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	$(run-synthesis)
+
+# tools that make ci needs
+check-tools:
+	@missing=; \
+	for tool in $(VERILATOR) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(PYTHON) shuf cc; do \
+	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "missing on PATH:$$missing"; exit 1; fi

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Apply each enabled mutant to a copy of the RTL and run its test.
+
+A mutant is killed when its test fails, the testbench watchdog and the
+runner's timeout included. One that does not build, or whose line has
+changed, is reported and not counted. The run fails if a row survives
+without a waiver, if a row cannot be run, or if more than two rows are waived.
+The test runner's command line follows `--`.
+"""
+
+import argparse
+import concurrent.futures as futures
+import os
+import shutil
+import subprocess
+import sys
+
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+MAX_WAIVED = 2
+
+
+def read_words(path):
+    with open(path) as handle:
+        return [line.split("#", 1)[0].strip() for line in handle if line.split("#", 1)[0].strip()]
+
+
+def read_table(path):
+    rows, errors = [], []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.strip() or text.startswith("id\t"):
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != len(COLUMNS):
+                errors.append(f"{path}:{number}: expected {len(COLUMNS)} fields, found {len(fields)}")
+                continue
+            row = dict(zip(COLUMNS, fields))
+            status = row["status"].split(None, 1)
+            if not status or status[0] not in ("open", "waived") or \
+                    (status[0] == "waived" and len(status) < 2):
+                errors.append(f"{path}:{number}: status must be open or `waived REASON`")
+            rows.append(row)
+    return rows, errors
+
+
+def mutate(row, rtl_list, out):
+    # Copy the folder of the file list, so includes and the list resolve in the copy.
+    source = os.path.dirname(os.path.abspath(rtl_list))
+    work = os.path.join(out, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(source, os.path.join(work, "rtl"))
+    target = os.path.join(work, "rtl", os.path.relpath(os.path.abspath(row["file"]), source))
+    if not os.path.isfile(target):
+        return None
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    return os.path.join(work, "rtl", os.path.basename(rtl_list))
+
+
+def run_test(runner, rtl_list, test, out, log_path):
+    command = runner + ["--rtl", rtl_list, "--out", out, "--only", test, "--jobs", "2"]
+    with open(log_path, "w") as log:
+        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL).returncode
+
+
+def judge(row, args, runner):
+    work = os.path.join(args.out, row["id"])
+    rtl_list = mutate(row, args.rtl, args.out)
+    if rtl_list is None:
+        return "line gone"
+    code = run_test(runner, rtl_list, row["test"], os.path.join(work, "test"),
+                    os.path.join(work, "test.log"))
+    return {0: "survived", 1: "killed", 3: "no build"}.get(code, f"runner error {code}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--units", required=True, help="file of enabled units")
+    parser.add_argument("--rtl", required=True, help="RTL file list")
+    parser.add_argument("--tests", required=True, help="test list")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("runner", nargs="+", help="test runner command line")
+    args = parser.parse_args()
+    runner = args.runner + [os.path.abspath(args.tests)]
+
+    for path in (args.table, args.units, args.tests):
+        if not os.path.isfile(path):
+            print(f"mutants: {path} is missing")
+            return 1
+    units = set(read_words(args.units))
+    rows, errors = read_table(args.table)
+    tests = {line.split()[0] for line in read_words(args.tests) if "known" not in line.split()[3:4]}
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        errors.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+    enabled = [row for row in rows if row["unit"] in units]
+    waiting = sorted({row["unit"] for row in rows} - units)
+    if waiting:
+        print(f"mutants: {len(rows) - len(enabled)} rows not run, their units are not yet in "
+              f"{args.units}: {' '.join(waiting)}")
+    for row in enabled:
+        if row["test"] not in tests:
+            errors.append(f"mutant {row['id']}: test `{row['test']}` is not in {args.tests}"
+                          " as a run that is not a known issue")
+    if errors:
+        print("\n".join(errors))
+        return 1
+    if not enabled:
+        print(f"mutants: no unit in {args.units} has a row, so no mutant was run")
+        return 0
+
+    # The tests must pass on the unchanged RTL, or a failure would not show a kill.
+    os.makedirs(args.out, exist_ok=True)
+    baseline = sorted({row["test"] for row in enabled})
+    with futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        codes = pool.map(lambda test: run_test(runner, args.rtl, test,
+                                               os.path.join(args.out, "base", test),
+                                               os.path.join(args.out, f"base.{test}.log")),
+                         baseline)
+        broken = [test for test, code in zip(baseline, codes) if code != 0]
+    if broken:
+        for test in broken:
+            print(f"mutants: {test} fails on the unchanged RTL, see {args.out}/base.{test}.log")
+        return 1
+
+    with futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        outcomes = list(pool.map(lambda row: judge(row, args, runner), enabled))
+
+    counts, failures = {}, 0
+    for row, outcome in zip(enabled, outcomes):
+        note = ""
+        if outcome == "survived" and row["status"].startswith("waived"):
+            outcome, note = "waived", " (" + row["status"].split(None, 1)[1] + ")"
+        elif outcome == "survived" or outcome.startswith("runner error"):
+            failures += 1
+        counts[outcome] = counts.get(outcome, 0) + 1
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<16} {outcome}{note}")
+    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    if counts.get("no build") or counts.get("line gone"):
+        print("rows that do not build or whose line is gone leave the table")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+"""Run the test list on the simulator in parallel and report each run.
+
+A line of the list reads NAME CONFIG SEED [known REASON], where CONFIG is the
+NUM_MEMS of the build and `known` marks a listed known issue, whose result is
+reported apart and does not fail the suite. Text after # is a comment.
+
+The build and run commands come from the Makefile as templates in which
+{rtl}, {config}, {test}, {seed} and {work} are filled in. The build command
+runs once per configuration, and a configuration that does not build starts
+no run. Exit codes: 0 all passed, 1 a run failed, 2 a bad or empty list,
+3 a configuration did not build.
+"""
+
+import argparse
+import concurrent.futures as futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+PASS_LINE = re.compile(r"^TEST PASSED")
+FAIL_LINE = re.compile(r"^(TEST FAILED|%?Error)")
+
+
+def parse_list(path, configs):
+    runs, errors, seen = [], [], set()
+    try:
+        with open(path) as handle:
+            lines = handle.readlines()
+    except OSError as error:
+        errors.append(f"cannot read the test list: {error}")
+        lines = []
+    for number, text in enumerate(lines, 1):
+        words = text.split("#", 1)[0].split()
+        if not words:
+            continue
+        where = f"{path}:{number}"
+        if len(words) < 3 or not re.fullmatch(r"\w+", words[0]):
+            errors.append(f"{where}: expected NAME CONFIG SEED [known REASON]")
+            continue
+        name, config, seed, rest = words[0], words[1], words[2], words[3:]
+        if config not in configs:
+            errors.append(f"{where}: configuration {config} is not one of {' '.join(configs)}")
+        if not seed.isdigit():
+            errors.append(f"{where}: seed {seed} is not a number")
+        if rest and (rest[0] != "known" or len(rest) < 2):
+            errors.append(f"{where}: only `known REASON` may follow the seed")
+        if (name, config, seed) in seen:
+            errors.append(f"{where}: {name} {config} {seed} is listed twice")
+        seen.add((name, config, seed))
+        runs.append({"test": name, "config": config, "seed": seed,
+                     "known": " ".join(rest[1:]) if rest else None})
+    return runs, errors
+
+
+def fill(template, fields):
+    return [re.sub(r"\{(\w+)\}", lambda match: fields[match.group(1)], word)
+            for word in shlex.split(template)]
+
+
+def execute(command, log_path, timeout):
+    # Each run gets its own process group, so a timeout also ends its children.
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except OSError as error:
+            return f"could not start: {error}", time.monotonic() - start
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return f"timed out after {timeout} s", time.monotonic() - start
+    if code < 0:
+        return f"killed by signal {-code}", time.monotonic() - start
+    return (None if code == 0 else f"exit code {code}"), time.monotonic() - start
+
+
+def judge(run, timeout):
+    problem, seconds = execute(run["command"], run["log"], timeout)
+    if problem is None:
+        try:
+            with open(run["log"], errors="replace") as log:
+                lines = log.read().splitlines()[1:]
+        except OSError:
+            lines = None
+        if lines is None:
+            problem = "log is missing"
+        elif any(FAIL_LINE.match(line) for line in lines):
+            problem = next(line for line in lines if FAIL_LINE.match(line)).strip()
+        elif not any(PASS_LINE.match(line) for line in lines):
+            problem = "no TEST PASSED line"
+    run["problem"], run["seconds"] = problem, seconds
+    return run
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("list")
+    parser.add_argument("--build", required=True, help="build command template")
+    parser.add_argument("--run", required=True, help="run command template")
+    parser.add_argument("--rtl", required=True, help="RTL file list")
+    parser.add_argument("--out", required=True, help="folder for work and logs")
+    parser.add_argument("--configs", default="1 16")
+    parser.add_argument("--only", help="run only the lines of this test")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout", type=int, default=300, help="seconds per build or run")
+    args = parser.parse_args()
+
+    runs, errors = parse_list(args.list, args.configs.split())
+    if errors:
+        print("\n".join(errors), file=sys.stderr)
+        return 2
+    if args.only:
+        runs = [run for run in runs if run["test"] == args.only]
+    if not runs:
+        print(f"no runs to do in {args.list}" + (f" for {args.only}" if args.only else ""))
+        print("0 passed, 0 failed")
+        return 2
+
+    # build check, once per configuration
+    os.makedirs(args.out, exist_ok=True)
+    rtl = os.path.abspath(args.rtl)
+    configs = sorted({run["config"] for run in runs}, key=int)
+    broken = set()
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        builds = {}
+        for config in configs:
+            work = os.path.join(args.out, f"c{config}")
+            os.makedirs(work, exist_ok=True)
+            command = fill(args.build, {"rtl": rtl, "config": config, "work": work})
+            builds[config] = pool.submit(execute, command, os.path.join(work, "build.log"), args.timeout)
+        for config, build in builds.items():
+            problem, _ = build.result()
+            if problem:
+                broken.add(config)
+                print(f"BUILD FAILED NUM_MEMS={config}: {problem}, see {args.out}/c{config}/build.log")
+
+    for run in runs:
+        work = os.path.join(args.out, f"c{run['config']}")
+        run["command"] = fill(args.run, dict(run, rtl=rtl, work=work))
+        run["log"] = os.path.join(work, f"{run['test']}.s{run['seed']}.log")
+        if run["config"] in broken:
+            run["problem"], run["seconds"] = "not built", 0.0
+            run["log"] = os.path.join(work, "build.log")
+
+    todo = [run for run in runs if run["config"] not in broken]
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(judge, run, args.timeout) for run in todo]
+        for job in futures.as_completed(jobs):
+            run = job.result()
+            verdict = "PASS" if run["problem"] is None else "FAIL"
+            print(f"{verdict} {run['test']} NUM_MEMS={run['config']} seed={run['seed']}"
+                  f" ({run['seconds']:.1f} s)", flush=True)
+
+    # summary
+    listed = [run for run in runs if not run["known"]]
+    failed = [run for run in listed if run["problem"]]
+    known = [run for run in runs if run["known"]]
+    if failed:
+        print("\nfailed runs:")
+        for run in failed:
+            print(f"  {run['test']} NUM_MEMS={run['config']} seed={run['seed']}: "
+                  f"{run['problem']} ({run['log']})")
+    if known:
+        print("\nknown issues:")
+        for run in known:
+            state = "now passes" if run["problem"] is None else f"still fails: {run['problem']}"
+            print(f"  {run['test']} NUM_MEMS={run['config']} seed={run['seed']}: {state}"
+                  f" ({run['known']})")
+    print(f"\n{len(listed) - len(failed)} passed, {len(failed)} failed")
+    if broken:
+        return 3
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
