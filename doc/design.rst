@@ -70,7 +70,7 @@ Resynchronization
 After the release of either core reset the scheduler holds ``resync`` for ``RESYNC_CYCLES``
 cycles. During it the collars empty their test queues (not their own window restore) and drop
 pending beats, the stages clear, ``ol_march`` sets every credit count to ``QUEUE_DEPTH``,
-``ol_resp`` empties its expectation queue and ``ol_diag`` clears its reservation count. The
+``ol_resp`` empties its expectation queue and the engine clears its count of reads in flight. The
 scheduler then waits until every collar reports ``test_idle`` before it starts anything.
 
 Engine
@@ -99,14 +99,15 @@ Comparator and diagnosis
 
 ``ol_resp`` pushes an expectation for each issued op with its mask bit set whose kind is
 ``OP_READ``, ``OP_READ_RAW`` or ``OP_FENCE``, skipping reads at an index at or above the
-memory's size. Each returning beat pops one. A read beat is compared with the word that
-``ol_test_data`` gives for the op's physical address and produces one ``cmp_o`` in the next
-cycle, with ``fail`` set when any bit within the width differs. A raw read beat is folded into
-the signature instead. ``idle_o`` is high when no expectation is queued.
+memory's size. Each returning beat pops one and is registered with it. A read beat is compared
+with the word that ``ol_test_data`` gives for the op's physical address and produces one
+``cmp_o`` two cycles after the beat, with ``fail`` set when any bit within the width differs. A raw read beat is folded into
+the signature instead. ``idle_o`` is high when no expectation is queued and no compare is in the pipeline, so every
+fail has reached ``ol_diag`` once it is seen.
 
 ``ol_diag`` keeps a first-fail record per memory and the first failing memory, both cleared at
 ``run_start_i`` for the memories in ``run_mask_i``. With ``log_en_i`` it pushes one fail FIFO
-entry per failing compare. ``read_retire_o`` pulses for every compared read of the run.
+entry per failing compare, and the FIFO is emptied at the start of a logging run. ``read_retire_o`` pulses for every compared read of the run.
 
 Repair chain
 ------------

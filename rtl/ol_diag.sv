@@ -1,23 +1,207 @@
+// Fail records and the fail FIFO
+//
+// Each memory keeps the first failing compare of its run, and the lowest-numbered memory to
+// fail first is remembered across the batch. In logging runs every failing compare is also
+// pushed into a small FIFO that software drains through the register file. The engine reserves
+// a FIFO entry for every compared read it issues, so a push never meets a full FIFO.
+
+`include "ol_assert.svh"
+
 module ol_diag
   import ol_pkg::*;
 #(
-  parameter int unsigned NUM_MEMS = MAX_MEMS
+    parameter int unsigned NUM_MEMS = MAX_MEMS
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       resync_i,
-  input  logic                       run_start_i,
-  input  logic [MAX_MEMS-1:0]        run_mask_i,
-  input  logic                       log_en_i,
-  input  cmp_t [MAX_MEMS-1:0]        cmp_i,
-  output first_fail_t [MAX_MEMS-1:0] first_fail_o,
-  output logic                       first_mem_valid_o,
-  output logic [MEM_IDX_W-1:0]       first_mem_o,
-  output fifo_entry_t                fifo_head_o,
-  output logic                       fifo_empty_o,
-  output logic [FIFO_CNT_W-1:0]      fifo_count_o,
-  output logic [FIFO_CNT_W-1:0]      fifo_free_o,
-  input  logic                       fifo_pop_i,
-  output logic                       read_retire_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         resync_i,
+    input  logic                         run_start_i,
+    input  logic        [  MAX_MEMS-1:0] run_mask_i,
+    input  logic                         log_en_i,
+    input  cmp_t        [  MAX_MEMS-1:0] cmp_i,
+    output first_fail_t [  MAX_MEMS-1:0] first_fail_o,
+    output logic                         first_mem_valid_o,
+    output logic        [ MEM_IDX_W-1:0] first_mem_o,
+    output fifo_entry_t                  fifo_head_o,
+    output logic                         fifo_empty_o,
+    output logic        [FIFO_CNT_W-1:0] fifo_count_o,
+    output logic        [FIFO_CNT_W-1:0] fifo_free_o,
+    input  logic                         fifo_pop_i,
+    output logic                         read_retire_o
 );
+
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+
+  // Compare qualifiers
+  logic [MAX_MEMS-1:0] cmp_valid;
+  logic [MAX_MEMS-1:0] cmp_fail;
+  logic [MAX_MEMS-1:0] stray_valid;
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      cmp_valid[mem] = (mem < NUM_MEMS) && cmp_i[mem].valid;
+      cmp_fail[mem] = cmp_valid[mem] && cmp_i[mem].fail;
+      stray_valid[mem] = (mem >= NUM_MEMS) && cmp_i[mem].valid;
+    end
+  end
+
+  assign read_retire_o = |cmp_valid;
+
+  // First fail per memory
+  for (genvar mem = 0; mem < MAX_MEMS; mem++) begin : g_record
+    if (mem < NUM_MEMS) begin : g_used
+      first_fail_t record_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          record_q <= '0;
+        end else if (run_start_i && run_mask_i[mem]) begin
+          record_q <= '0;
+        end else if (cmp_fail[mem] && !record_q.valid) begin
+          record_q.valid <= 1'b1;
+          record_q.element <= cmp_i[mem].element;
+          record_q.step <= cmp_i[mem].step;
+          record_q.addr <= cmp_i[mem].addr;
+          record_q.expected <= cmp_i[mem].expected;
+          record_q.actual <= cmp_i[mem].actual;
+        end
+      end
+
+      assign first_fail_o[mem] = record_q;
+    end else begin : g_unused
+      assign first_fail_o[mem] = '0;
+    end
+  end
+
+  // First failing memory
+  logic                 first_mem_valid_q;
+  logic [MEM_IDX_W-1:0] first_mem_q;
+  logic [MEM_IDX_W-1:0] lowest_fail;
+
+  always_comb begin
+    lowest_fail = '0;
+    for (int mem = MAX_MEMS - 1; mem >= 0; mem--) begin
+      if (cmp_fail[mem]) begin
+        lowest_fail = MEM_IDX_W'(mem);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_mem_valid_q <= 1'b0;
+      first_mem_q <= '0;
+    end else if (run_start_i) begin
+      first_mem_valid_q <= 1'b0;
+      first_mem_q <= '0;
+    end else if (!first_mem_valid_q && |cmp_fail) begin
+      first_mem_valid_q <= 1'b1;
+      first_mem_q <= lowest_fail;
+    end
+  end
+
+  assign first_mem_valid_o = first_mem_valid_q;
+  assign first_mem_o = first_mem_q;
+
+  // Entry of the failing compare
+  // At most one memory compares per cycle in a logging run, so an AND-OR select is enough.
+  fifo_entry_t push_entry;
+
+  always_comb begin
+    push_entry = '0;
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      if (cmp_fail[mem]) begin
+        push_entry.mem |= MEM_IDX_W'(mem);
+        push_entry.addr |= cmp_i[mem].addr;
+        push_entry.element |= cmp_i[mem].element;
+        push_entry.step |= cmp_i[mem].step;
+        push_entry.mask |= cmp_i[mem].expected ^ cmp_i[mem].actual;
+      end
+    end
+  end
+
+  // Fail FIFO
+  fifo_entry_t                  fifo_q     [FIFO_DEPTH];
+  logic        [     PTR_W-1:0] wr_ptr_q;
+  logic        [     PTR_W-1:0] rd_ptr_q;
+  logic        [FIFO_CNT_W-1:0] count_q;
+  logic                         fifo_clear;
+  logic                         fifo_full;
+  logic                         fifo_empty;
+  logic                         push;
+  logic                         pop;
+
+  assign fifo_clear = run_start_i && log_en_i;
+  assign fifo_empty = (count_q == '0);
+  assign fifo_full = (count_q == FIFO_CNT_W'(FIFO_DEPTH));
+  assign push = log_en_i && |cmp_fail && !fifo_full && !fifo_clear;
+  assign pop = fifo_pop_i && !fifo_empty && !fifo_clear;
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      fifo_q[wr_ptr_q] <= push_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (fifo_clear) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= wr_ptr_q + PTR_W'(1);
+      end
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + PTR_W'(1);
+      end
+      if (push && !pop) begin
+        count_q <= count_q + FIFO_CNT_W'(1);
+      end else if (pop && !push) begin
+        count_q <= count_q - FIFO_CNT_W'(1);
+      end
+    end
+  end
+
+  assign fifo_head_o  = fifo_empty ? '0 : fifo_q[rd_ptr_q];
+  assign fifo_empty_o = fifo_empty;
+  assign fifo_count_o = count_q;
+  assign fifo_free_o  = FIFO_CNT_W'(FIFO_DEPTH) - count_q;
+
+  // The engine keeps the only count of reads in flight, so a resync leaves nothing to clear here.
+  logic unused_inputs;
+  assign unused_inputs = ^{resync_i, run_mask_i, cmp_i};
+
+  // Elaboration checks
+  if (NUM_MEMS < 1 || NUM_MEMS > MAX_MEMS) begin : g_bad_mems
+    $error("ol_diag: NUM_MEMS out of range");
+  end
+  if (FIFO_DEPTH != 2 ** PTR_W || FIFO_DEPTH >= 2 ** FIFO_CNT_W) begin : g_bad_depth
+    $error("ol_diag: FIFO depth must be a power of two below 2**FIFO_CNT_W");
+  end
+
+  // Handshakes, FIFO and records
+  `OL_ASSERT_KNOWN(a_pop_known, fifo_pop_i, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_start_known, run_start_i, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_valid_known, cmp_valid, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_retire_known, read_retire_o, clk_i, rst_ni)
+  `OL_ASSERT(a_one_compare_logging, !log_en_i || $onehot0(cmp_valid), clk_i, rst_ni)
+  `OL_ASSERT(a_no_push_full, !(log_en_i && |cmp_fail && fifo_full && !fifo_clear), clk_i, rst_ni)
+  `OL_ASSERT(a_count_range, count_q <= FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
+  `OL_ASSERT(a_count_pointers, count_q[PTR_W-1:0] == PTR_W'(wr_ptr_q - rd_ptr_q), clk_i, rst_ni)
+  `OL_ASSERT(a_free_count, (fifo_free_o + fifo_count_o) == FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
+  `OL_ASSERT(a_head_empty, !fifo_empty || (fifo_head_o == '0), clk_i, rst_ni)
+  `OL_ASSERT(a_unused_quiet, stray_valid == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_first_mem_used, !first_mem_valid_q || (int'(first_mem_q) < NUM_MEMS), clk_i, rst_ni)
+  `OL_ASSERT(a_first_mem_record, !first_mem_valid_q || first_fail_o[first_mem_q].valid, clk_i,
+             rst_ni)
+  `OL_COVER(c_fifo_full, fifo_full, clk_i, rst_ni)
+  `OL_COVER(c_push_pop, push && pop, clk_i, rst_ni)
+  `OL_COVER(c_pop_empty, fifo_pop_i && fifo_empty, clk_i, rst_ni)
+  `OL_COVER(c_two_first, $countones(cmp_fail) > 1 && !first_mem_valid_q, clk_i, rst_ni)
+
 endmodule
