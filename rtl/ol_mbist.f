@@ -5,7 +5,10 @@ ol_ram.sv
 ol_rst_ctrl.sv
 ol_stage.sv
 ol_tap.sv
+ol_apb_cfg.sv
+ol_apb_view.sv
 ol_apb.sv
+ol_sched_fit.sv
 ol_sched.sv
 ol_march.sv
 ol_resp.sv

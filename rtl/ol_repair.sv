@@ -1,35 +1,437 @@
+// Repair controller: reads the fuse box at boot, and writes the collars' repair registers over
+// the serial chain for boot loads and software repairs. Every operation captures the chain,
+// rotates it exactly once, feeding the new bits into the target collars' slots and the captured
+// bits back everywhere else, and then updates only the targets. We mirror every collar's
+// register in image_o from the bits that pass, so a free spare row can be chosen before the
+// rotation, in which the row bits of a segment go by before its enable bits.
+
+`include "ol_assert.svh"
+
 module ol_repair
   import ol_pkg::*;
 #(
-  parameter int unsigned NUM_MEMS = MAX_MEMS
+    parameter int unsigned NUM_MEMS = MAX_MEMS
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Fuse box
-  output logic                   fuse_req_o,
-  output logic [FUSE_ADDR_W-1:0] fuse_addr_o,
-  input  logic                   fuse_ack_i,
-  input  logic [FUSE_DATA_W-1:0] fuse_data_i,
+    // Fuse box
+    output logic                   fuse_req_o,
+    output logic [FUSE_ADDR_W-1:0] fuse_addr_o,
+    input  logic                   fuse_ack_i,
+    input  logic [FUSE_DATA_W-1:0] fuse_data_i,
 
-  // Boot
-  input  logic                   boot_req_i,
-  input  logic [MAX_MEMS-1:0]    loaded_i,
-  output logic                   boot_busy_o,
-  output logic                   boot_done_o,
+    // Boot
+    input  logic                boot_req_i,
+    input  logic [MAX_MEMS-1:0] loaded_i,
+    output logic                boot_busy_o,
+    output logic                boot_done_o,
 
-  // Repair chain
-  output chain_ctrl_t            chain_o,
-  input  logic                   chain_data_i,
-  output logic [MAX_MEMS-1:0]    chain_update_o,
+    // Repair chain
+    output chain_ctrl_t                chain_o,
+    input  logic                       chain_data_i,
+    output logic        [MAX_MEMS-1:0] chain_update_o,
 
-  // Status and software requests
-  output logic [MAX_MEMS-1:0]    fuse_error_o,
-  output repair_t [MAX_MEMS-1:0] image_o,
-  input  sw_repair_t             sw_repair_i,
-  output rep_status_e            sw_status_o,
-  input  logic [MAX_MEMS-1:0]    mem_busy_i,
-  input  logic [MAX_MEMS-1:0]    mem_offline_i,
-  output logic                   repair_event_o
+    // Status and software requests
+    output logic        [MAX_MEMS-1:0] fuse_error_o,
+    output repair_t     [MAX_MEMS-1:0] image_o,
+    input  sw_repair_t                 sw_repair_i,
+    output rep_status_e                sw_status_o,
+    input  logic        [MAX_MEMS-1:0] mem_busy_i,
+    input  logic        [MAX_MEMS-1:0] mem_offline_i,
+    output logic                       repair_event_o
 );
+
+  localparam logic [MAX_MEMS-1:0] MEMS_USED = {MAX_MEMS{1'b1}} >> (MAX_MEMS - NUM_MEMS);
+  localparam int unsigned BIT_W = $clog2(REPAIR_SEG_W);
+  localparam int unsigned SPAN = 2 ** BIT_W;
+  localparam int unsigned ROTATION = NUM_MEMS * REPAIR_SEG_W;
+  localparam int unsigned COUNT_W = $clog2(ROTATION + 1);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_FUSE_REQ,
+    ST_FUSE_GAP,
+    ST_CAPTURE,
+    ST_SHIFT,
+    ST_UPDATE,
+    ST_FINISH
+  } state_e;
+
+  // A scan rotates without any target, only to refresh the image after a controller reset.
+  typedef enum logic [1:0] {
+    OP_BOOT,
+    OP_SOFT,
+    OP_SCAN
+  } op_e;
+
+  function automatic logic [MEM_IDX_W-1:0] lowest(input logic [MAX_MEMS-1:0] mask);
+    logic [MEM_IDX_W-1:0] index;
+    index = '0;
+    for (int mem = MAX_MEMS - 1; mem >= 0; mem--) begin
+      if (mask[mem]) begin
+        index = MEM_IDX_W'(mem);
+      end
+    end
+    return index;
+  endfunction
+
+  // Fuse record check and decode
+  function automatic logic record_ok(input logic [FUSE_DATA_W-1:0] word0,
+                                     input logic [FUSE_DATA_W-1:0] word1);
+    return word1[31:24] == ol_fuse_parity(word0, word1) && word1[23:1] == '0;
+  endfunction
+
+  function automatic repair_t record_repair(input logic [FUSE_DATA_W-1:0] word0, input logic io_en);
+    repair_t repair;
+    repair.row0 = word0[11:0];
+    repair.row0_en = word0[12];
+    repair.row1 = word0[24:13];
+    repair.row1_en = word0[25];
+    repair.io_idx = word0[31:26];
+    repair.io_en = io_en;
+    return repair;
+  endfunction
+
+  // Registers
+  state_e state_d, state_q;
+  op_e op_d, op_q;
+  logic [MAX_MEMS-1:0] target_d, target_q;
+  logic [MAX_MEMS-1:0] fuse_left_d, fuse_left_q;
+  logic [MEM_IDX_W-1:0] fuse_mem_d, fuse_mem_q;
+  logic fuse_word_d, fuse_word_q;
+  logic [FUSE_DATA_W-1:0] word0_d, word0_q;
+  logic [MEM_IDX_W-1:0] slot_d, slot_q;
+  logic [BIT_W-1:0] bit_d, bit_q;
+  logic cancel_d, cancel_q;
+  logic image_valid_d, image_valid_q;
+  logic [MAX_MEMS-1:0] fuse_error_d, fuse_error_q;
+  logic sw_pend_d, sw_pend_q;
+  sw_repair_t sw_req_d, sw_req_q;
+  logic sw_any_d, sw_any_q;
+  rep_status_e sw_result_d, sw_result_q;
+  repair_t sw_bits_d, sw_bits_q;
+  repair_t sw_field_d, sw_field_q;
+  logic repair_event_d, repair_event_q;
+  repair_t [MAX_MEMS-1:0] image_q;
+
+  // Chain bit of the current shift
+  // Segments are read through a power-of-two span, so no bit index can fall outside them.
+  logic    [    SPAN-1:0] field_span;
+  logic    [    SPAN-1:0] bits_span;
+  logic    [    SPAN-1:0] image_span;
+  logic                   slot_target;
+  logic                   slot_field;
+  logic                   chain_bit;
+  logic                   image_hold;
+  repair_t                sw_image;
+
+  assign field_span = SPAN'(sw_field_q);
+  assign bits_span = SPAN'(sw_bits_q);
+  assign image_span = SPAN'(image_q[slot_q]);
+  assign slot_target = target_q[slot_q];
+  assign slot_field = op_q == OP_SOFT ? field_span[bit_q] : 1'b1;
+  assign chain_bit = slot_target && slot_field ?
+      (op_q == OP_SOFT ? bits_span[bit_q] : image_span[bit_q]) : chain_data_i;
+
+  // A software write reaches the image only at the update, so a cancelled one leaves no trace.
+  assign image_hold = op_q == OP_SOFT && slot_target && field_span[bit_q];
+  assign sw_image = (image_q[sw_req_q.mem] & ~sw_field_q) | (sw_bits_q & sw_field_q);
+
+  // New entry of a software request
+  logic    sw_row1;
+  repair_t entry_bits;
+  repair_t entry_field;
+
+  always_comb begin
+    sw_row1 = sw_req_q.target == REP_ROW1 ||
+        (sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en);
+    entry_bits = '0;
+    entry_field = '0;
+    if (sw_req_q.target == REP_IO) begin
+      entry_bits.io_en   = sw_req_q.enable;
+      entry_bits.io_idx  = sw_req_q.value[IO_IDX_W-1:0];
+      entry_field.io_en  = 1'b1;
+      entry_field.io_idx = '1;
+    end else if (sw_row1) begin
+      entry_bits.row1_en = sw_req_q.enable || sw_req_q.target == REP_ROW_ANY;
+      entry_bits.row1 = sw_req_q.value;
+      entry_field.row1_en = 1'b1;
+      entry_field.row1 = '1;
+    end else begin
+      entry_bits.row0_en = sw_req_q.enable || sw_req_q.target == REP_ROW_ANY;
+      entry_bits.row0 = sw_req_q.value;
+      entry_field.row0_en = 1'b1;
+      entry_field.row0 = '1;
+    end
+  end
+
+  // Sequencer
+  logic [MAX_MEMS-1:0] boot_targets;
+  logic                sw_ready;
+  logic                sw_exhausted;
+
+  assign boot_targets = ~loaded_i & MEMS_USED;
+  assign sw_ready = mem_offline_i[sw_req_q.mem] && loaded_i[sw_req_q.mem] &&
+      MEMS_USED[sw_req_q.mem];
+  assign sw_exhausted = sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en &&
+      image_q[sw_req_q.mem].row1_en;
+
+  always_comb begin
+    state_d = state_q;
+    op_d = op_q;
+    target_d = target_q;
+    fuse_left_d = fuse_left_q;
+    fuse_mem_d = fuse_mem_q;
+    fuse_word_d = fuse_word_q;
+    word0_d = word0_q;
+    slot_d = slot_q;
+    bit_d = bit_q;
+    cancel_d = cancel_q;
+    image_valid_d = image_valid_q;
+    fuse_error_d = fuse_error_q;
+    sw_pend_d = sw_pend_q;
+    sw_req_d = sw_req_q;
+    sw_any_d = sw_any_q;
+    sw_result_d = sw_result_q;
+    sw_bits_d = sw_bits_q;
+    sw_field_d = sw_field_q;
+    repair_event_d = 1'b0;
+
+    // Software requests. One is taken at a time and the register file refuses the rest.
+    if (sw_repair_i.valid && !sw_pend_q) begin
+      if (mem_offline_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem]) begin
+        sw_pend_d = 1'b1;
+        sw_req_d  = sw_repair_i;
+      end else begin
+        sw_result_d = REP_ST_REFUSED;
+      end
+    end
+
+    // Cancel the update when the collars are reset or the memory joins a batch under way
+    if (state_q != ST_IDLE) begin
+      if (op_q == OP_BOOT && !boot_req_i) begin
+        cancel_d = 1'b1;
+      end
+      if (op_q == OP_SOFT && (!sw_ready || mem_busy_i[sw_req_q.mem])) begin
+        cancel_d = 1'b1;
+      end
+    end
+
+    unique case (state_q)
+      ST_IDLE: begin
+        cancel_d = 1'b0;
+        if (boot_req_i && boot_targets != '0) begin
+          op_d = OP_BOOT;
+          target_d = boot_targets;
+          fuse_left_d = boot_targets;
+          fuse_mem_d = lowest(boot_targets);
+          fuse_word_d = 1'b0;
+          state_d = ST_FUSE_REQ;
+        end else if (sw_pend_q && !mem_busy_i[sw_req_q.mem]) begin
+          if (!sw_ready) begin
+            sw_pend_d   = 1'b0;
+            sw_result_d = REP_ST_REFUSED;
+          end else if (sw_req_q.target == REP_ROW_ANY && !image_valid_q) begin
+            op_d = OP_SCAN;
+            target_d = '0;
+            state_d = ST_CAPTURE;
+          end else if (sw_exhausted) begin
+            sw_pend_d = 1'b0;
+            sw_result_d = REP_ST_REFUSED;
+            repair_event_d = 1'b1;
+          end else begin
+            op_d = OP_SOFT;
+            target_d = '0;
+            target_d[sw_req_q.mem] = 1'b1;
+            sw_any_d = sw_req_q.target == REP_ROW_ANY;
+            sw_bits_d = entry_bits;
+            sw_field_d = entry_field;
+            state_d = ST_CAPTURE;
+          end
+        end
+      end
+
+      ST_FUSE_REQ: begin
+        if (fuse_ack_i) begin
+          if (!fuse_word_q) begin
+            word0_d = fuse_data_i;
+            fuse_word_d = 1'b1;
+            state_d = ST_FUSE_GAP;
+          end else begin
+            fuse_error_d[fuse_mem_q] = !record_ok(word0_q, fuse_data_i);
+            fuse_left_d[fuse_mem_q] = 1'b0;
+            fuse_word_d = 1'b0;
+            fuse_mem_d = lowest(fuse_left_d);
+            state_d = fuse_left_d == '0 ? ST_CAPTURE : ST_FUSE_GAP;
+          end
+        end
+      end
+
+      ST_FUSE_GAP: begin
+        state_d = ST_FUSE_REQ;
+      end
+
+      ST_CAPTURE: begin
+        slot_d  = MEM_IDX_W'(NUM_MEMS - 1);
+        bit_d   = '0;
+        state_d = ST_SHIFT;
+      end
+
+      ST_SHIFT: begin
+        if (bit_q == BIT_W'(REPAIR_SEG_W - 1)) begin
+          bit_d  = '0;
+          slot_d = slot_q - 1'b1;
+          if (slot_q == '0) begin
+            state_d = ST_UPDATE;
+          end
+        end else begin
+          bit_d = bit_q + 1'b1;
+        end
+      end
+
+      ST_UPDATE: begin
+        image_valid_d = 1'b1;
+        state_d = ST_FINISH;
+      end
+
+      ST_FINISH: begin
+        if (op_q == OP_SOFT && !cancel_q) begin
+          sw_pend_d   = 1'b0;
+          sw_result_d = REP_ST_DONE;
+        end
+        state_d = ST_IDLE;
+      end
+
+      default: begin
+        state_d = ST_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      op_q <= OP_BOOT;
+      target_q <= '0;
+      fuse_left_q <= '0;
+      fuse_mem_q <= '0;
+      fuse_word_q <= 1'b0;
+      word0_q <= '0;
+      slot_q <= '0;
+      bit_q <= '0;
+      cancel_q <= 1'b0;
+      image_valid_q <= 1'b0;
+      fuse_error_q <= '0;
+      sw_pend_q <= 1'b0;
+      sw_req_q <= '0;
+      sw_any_q <= 1'b0;
+      sw_result_q <= REP_ST_IDLE;
+      sw_bits_q <= '0;
+      sw_field_q <= '0;
+      repair_event_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      op_q <= op_d;
+      target_q <= target_d;
+      fuse_left_q <= fuse_left_d;
+      fuse_mem_q <= fuse_mem_d;
+      fuse_word_q <= fuse_word_d;
+      word0_q <= word0_d;
+      slot_q <= slot_d;
+      bit_q <= bit_d;
+      cancel_q <= cancel_d;
+      image_valid_q <= image_valid_d;
+      fuse_error_q <= fuse_error_d;
+      sw_pend_q <= sw_pend_d;
+      sw_req_q <= sw_req_d;
+      sw_any_q <= sw_any_d;
+      sw_result_q <= sw_result_d;
+      sw_bits_q <= sw_bits_d;
+      sw_field_q <= sw_field_d;
+      repair_event_q <= repair_event_d;
+    end
+  end
+
+  // Image of every collar's repair register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      image_q <= '0;
+    end else if (state_q == ST_FUSE_REQ && fuse_ack_i && fuse_word_q) begin
+      image_q[fuse_mem_q] <= record_ok(word0_q, fuse_data_i) ?
+          record_repair(word0_q, fuse_data_i[0]) : '0;
+    end else if (state_q == ST_SHIFT && !image_hold) begin
+      image_q[slot_q][bit_q] <= chain_bit;
+    end else if (state_q == ST_UPDATE && op_q == OP_SOFT && !cancel_q) begin
+      image_q[sw_req_q.mem] <= sw_image;
+    end
+  end
+
+  // Outputs
+  assign fuse_req_o = state_q == ST_FUSE_REQ;
+  assign fuse_addr_o = {fuse_mem_q, fuse_word_q};
+  assign boot_busy_o = op_q == OP_BOOT && state_q != ST_IDLE;
+  assign boot_done_o = op_q == OP_BOOT && state_q == ST_FINISH && !cancel_q;
+  assign chain_o.capture = state_q == ST_CAPTURE;
+  assign chain_o.shift = state_q == ST_SHIFT;
+  assign chain_o.data = state_q == ST_SHIFT ? chain_bit : 1'b0;
+  assign chain_update_o = state_q == ST_UPDATE && !cancel_q ? target_q : '0;
+  assign fuse_error_o = fuse_error_q;
+  assign image_o = image_q;
+  assign sw_status_o = sw_pend_q ? REP_ST_BUSY : sw_result_q;
+  assign repair_event_o = repair_event_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [COUNT_W-1:0] shift_count_q;
+  logic               op_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_count_q <= '0;
+      op_open_q <= 1'b0;
+    end else begin
+      if (chain_o.capture) begin
+        shift_count_q <= '0;
+        op_open_q <= 1'b1;
+      end else if (chain_o.shift) begin
+        shift_count_q <= shift_count_q + 1'b1;
+      end
+      if (state_q == ST_FINISH) begin
+        op_open_q <= 1'b0;
+      end
+    end
+  end
+
+  `OL_ASSERT(a_fuse_hold, fuse_req_o && !fuse_ack_i |=> fuse_req_o && $stable(fuse_addr_o), clk_i,
+             rst_ni)
+  `OL_ASSERT(a_fuse_ack_req, fuse_ack_i |-> fuse_req_o, clk_i, rst_ni)
+  `OL_ASSERT(a_fuse_gap, fuse_ack_i |=> !fuse_req_o, clk_i, rst_ni)
+  `OL_ASSERT(a_fuse_idle_chain, !(fuse_req_o && (chain_o.shift || chain_o.capture)), clk_i, rst_ni)
+  `OL_ASSERT(a_capture_once, chain_o.capture |-> !op_open_q && !chain_o.shift, clk_i, rst_ni)
+  `OL_ASSERT(a_shift_in_op, chain_o.shift |-> op_open_q && shift_count_q < COUNT_W'(ROTATION),
+             clk_i, rst_ni)
+  `OL_ASSERT(a_rotation, state_q == ST_UPDATE |-> op_open_q && shift_count_q == COUNT_W'(ROTATION),
+             clk_i, rst_ni)
+  `OL_ASSERT(a_update_after_rotation,
+             chain_update_o != '0 |-> op_open_q && shift_count_q == COUNT_W'(ROTATION), clk_i,
+             rst_ni)
+  `OL_ASSERT(a_update_targets, (chain_update_o & ~MEMS_USED) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_soft_update_one, op_q == OP_SOFT |-> $onehot0(chain_update_o), clk_i, rst_ni)
+  `OL_ASSERT(a_boot_done_pulse, boot_done_o |=> !boot_done_o, clk_i, rst_ni)
+  `OL_ASSERT(a_request_when_free, sw_repair_i.valid |-> !sw_pend_q, clk_i, rst_ni)
+  // A free row is chosen from the image, so the image must match what the chain brings back.
+  logic image_compared;
+
+  assign image_compared = chain_o.shift && op_q == OP_SOFT && sw_any_q && slot_target &&
+      sw_ready && !cancel_q;
+
+  `OL_ASSERT(a_image_tracks_chain, image_compared |-> chain_data_i == image_span[bit_q], clk_i,
+             rst_ni)
+  `OL_ASSERT_KNOWN(a_known_fuse, {fuse_req_o, fuse_addr_o}, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_known_chain, {chain_o, chain_update_o}, clk_i, rst_ni)
+  `OL_COVER(c_soft_done, state_q == ST_FINISH && op_q == OP_SOFT && !cancel_q, clk_i, rst_ni)
+  `OL_COVER(c_exhausted, repair_event_o, clk_i, rst_ni)
+`endif
+
 endmodule

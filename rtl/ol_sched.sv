@@ -1,58 +1,703 @@
+// Scheduler: keeps the run requests, picks boot, production or in-field in that order, and steps
+// a production run through its batches. A batch is the group's untested memories in index order
+// within the power budget. We claim their collars, start the March engine once all are owned, and
+// turn the compare results into verdicts when the engine and the comparators are done. Power
+// commits are taken at element boundaries, and after either core reset nothing starts until the
+// collars have resynchronized and report idle.
+
+`include "ol_assert.svh"
+
 module ol_sched
   import ol_pkg::*;
 #(
-  parameter int unsigned NUM_MEMS = MAX_MEMS,
-  parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
+    parameter int unsigned NUM_MEMS = MAX_MEMS,
+    parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        mem_rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic mem_rst_ni,
 
-  // Register file
-  input  cfg_t                        cfg_i,
-  output apply_t                      apply_o,
-  input  apply_t                      pending_i,
-  input  run_cmd_t                    cmd_i,
-  input  logic                        abort_i,
-  input  logic [MAX_MEMS-1:0]         release_i,
-  output logic                        cmd_refused_o,
-  output logic                        run_active_o,
-  output run_e                        run_type_o,
-  output logic [2:0]                  run_pending_o,
-  output verdict_e [MAX_MEMS-1:0]     verdict_o,
-  output mem_state_e [MAX_MEMS-1:0]   mem_state_o,
-  output logic [MAX_MEMS-1:0]         func_refused_o,
+    // Register file
+    input  cfg_t                      cfg_i,
+    output apply_t                    apply_o,
+    input  apply_t                    pending_i,
+    input  run_cmd_t                  cmd_i,
+    input  logic                      abort_i,
+    input  logic       [MAX_MEMS-1:0] release_i,
+    output logic                      cmd_refused_o,
+    output logic                      run_active_o,
+    output run_e                      run_type_o,
+    output logic       [         2:0] run_pending_o,
+    output verdict_e   [MAX_MEMS-1:0] verdict_o,
+    output mem_state_e [MAX_MEMS-1:0] mem_state_o,
+    output logic       [MAX_MEMS-1:0] func_refused_o,
 
-  // Collars
-  output collar_ctrl_t [MAX_MEMS-1:0] collar_ctrl_o,
-  input  collar_stat_t [MAX_MEMS-1:0] collar_stat_i,
-  output logic                        resync_o,
+    // Collars
+    output collar_ctrl_t [MAX_MEMS-1:0] collar_ctrl_o,
+    input  collar_stat_t [MAX_MEMS-1:0] collar_stat_i,
+    output logic                        resync_o,
 
-  // Engine
-  output logic                        run_start_o,
-  output logic [MAX_MEMS-1:0]         run_mask_o,
-  output logic                        march_start_o,
-  output march_run_t                  march_run_o,
-  output logic                        march_abort_o,
-  output logic                        march_hold_o,
-  output logic                        march_mask_we_o,
-  output logic [MAX_MEMS-1:0]         march_mask_o,
-  input  logic                        march_busy_i,
-  input  logic                        march_done_i,
-  input  logic                        march_at_boundary_i,
-  input  logic                        march_credits_home_i,
-  input  logic [MAX_MEMS-1:0]         inflight_i,
-  input  logic [MAX_MEMS-1:0]         resp_idle_i,
-  input  first_fail_t [MAX_MEMS-1:0]  first_fail_i,
-  input  logic [MAX_MEMS-1:0]         misr_match_i,
+    // Engine
+    output logic                       run_start_o,
+    output logic        [MAX_MEMS-1:0] run_mask_o,
+    output logic                       march_start_o,
+    output march_run_t                 march_run_o,
+    output logic                       march_abort_o,
+    output logic                       march_hold_o,
+    output logic                       march_mask_we_o,
+    output logic        [MAX_MEMS-1:0] march_mask_o,
+    input  logic                       march_busy_i,
+    input  logic                       march_done_i,
+    input  logic                       march_at_boundary_i,
+    input  logic                       march_credits_home_i,
+    input  logic        [MAX_MEMS-1:0] inflight_i,
+    input  logic        [MAX_MEMS-1:0] resp_idle_i,
+    input  first_fail_t [MAX_MEMS-1:0] first_fail_i,
+    input  logic        [MAX_MEMS-1:0] misr_match_i,
 
-  // Boot
-  output logic                        boot_req_o,
-  input  logic                        boot_busy_i,
-  input  logic                        boot_done_i,
+    // Boot
+    output logic boot_req_o,
+    input  logic boot_busy_i,
+    input  logic boot_done_i,
 
-  // Events
-  output logic                        done_event_o,
-  output logic                        fail_event_o
+    // Events
+    output logic done_event_o,
+    output logic fail_event_o
 );
+
+  localparam logic [MAX_MEMS-1:0] MEMS_USED = {MAX_MEMS{1'b1}} >> (MAX_MEMS - NUM_MEMS);
+  localparam int unsigned RESYNC_W = $clog2(RESYNC_CYCLES + 1);
+
+  // The first-fail record and the signature are registered after the comparator, so the
+  // verdict is taken this many cycles after the last expectation has left the queue.
+  localparam int unsigned VERDICT_DELAY = 2;
+  localparam int unsigned DELAY_W = $clog2(VERDICT_DELAY + 1);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_BOOT,
+    ST_START,
+    ST_FORM,
+    ST_CLAIM,
+    ST_MARCH,
+    ST_HOLD,
+    ST_APPLY,
+    ST_RECALC,
+    ST_DRAIN,
+    ST_VERDICT
+  } state_e;
+
+  // Largest index of the memories in a mask. Word counts are powers of two, so the largest
+  // last index is the OR of the members' last indices.
+  function automatic logic [MAX_ADDR_W-1:0] last_index(input logic [MAX_MEMS-1:0] mask);
+    logic [MAX_ADDR_W-1:0] index;
+    index = '0;
+    for (int unsigned mem = 0; mem < NUM_MEMS; mem++) begin
+      if (mask[mem]) begin
+        index |= {MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - int'(GEOM[mem].addr_bits));
+      end
+    end
+    return index;
+  endfunction
+
+  // Collar view
+  logic [MAX_MEMS-1:0] mode_claimed;
+  logic [MAX_MEMS-1:0] mode_dirty;
+  logic [MAX_MEMS-1:0] owned;
+  logic [MAX_MEMS-1:0] test_idle;
+  logic [MAX_MEMS-1:0] loaded;
+  logic [MAX_MEMS-1:0] refused;
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      mode_claimed[mem] = MEMS_USED[mem] & (collar_stat_i[mem].mode == CM_CLAIMED);
+      mode_dirty[mem] = MEMS_USED[mem] & (collar_stat_i[mem].mode == CM_DIRTY);
+      owned[mem] = mode_claimed[mem] & collar_stat_i[mem].owned;
+      test_idle[mem] = collar_stat_i[mem].test_idle | ~MEMS_USED[mem];
+      loaded[mem] = collar_stat_i[mem].repair_loaded | ~MEMS_USED[mem];
+      refused[mem] = MEMS_USED[mem] & collar_stat_i[mem].refused;
+    end
+  end
+
+  // Registers
+  state_e state_d, state_q;
+  logic [RESYNC_W-1:0] resync_cnt_q;
+  logic                ready_q;
+  logic                boot_want_q;
+  logic pend_prod_d, pend_prod_q;
+  logic pend_infield_d, pend_infield_q;
+  logic [GROUP_W-1:0] pend_group_d, pend_group_q;
+  run_opt_t pend_opt_d, pend_opt_q;
+  logic [GROUP_W-1:0] run_group_d, run_group_q;
+  run_opt_t run_opt_d, run_opt_q;
+  logic run_fail_d, run_fail_q;
+  logic abort_req_d, abort_req_q;
+  logic aborting_d, aborting_q;
+  logic march_ended_d, march_ended_q;
+  logic [DELAY_W-1:0] delay_d, delay_q;
+  logic [MAX_MEMS-1:0] todo_d, todo_q;
+  logic [MAX_MEMS-1:0] batch_d, batch_q;
+  logic [MAX_MEMS-1:0] bypass_d, bypass_q;
+  logic [MAX_MEMS-1:0] run_mask_d, run_mask_q;
+  verdict_e [MAX_MEMS-1:0] verdict_d, verdict_q;
+  mem_state_e [MAX_MEMS-1:0] mem_state_d, mem_state_q;
+  logic [MAX_MEMS-1:0] claim_d, claim_q;
+  logic [MAX_MEMS-1:0] finish_d, finish_q;
+  logic [MAX_MEMS-1:0] release_d, release_q;
+  march_run_t march_run_d, march_run_q;
+  logic march_start_d, march_start_q;
+  logic march_abort_d, march_abort_q;
+  logic hold_d, hold_q;
+  logic mask_we_d, mask_we_q;
+  logic [MAX_MEMS-1:0] march_mask_d, march_mask_q;
+  logic cmd_refused_d, cmd_refused_q;
+  logic done_event_d, done_event_q;
+  logic fail_event_d, fail_event_q;
+
+  // Resynchronization after either reset
+  // After a collar reset the count starts one cycle after the release. An op issued in the last
+  // cycle before the reset is still on the test bus in the cycle after it, and the comparators
+  // must not see it during the resynchronization.
+  logic mem_up_q;
+  logic resync_last;
+  logic need_boot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_cnt_q <= RESYNC_W'(RESYNC_CYCLES);
+      mem_up_q <= 1'b1;
+      ready_q <= 1'b0;
+      boot_want_q <= 1'b0;
+    end else begin
+      mem_up_q <= mem_rst_ni;
+      if (!mem_rst_ni) begin
+        resync_cnt_q <= RESYNC_W'(RESYNC_CYCLES);
+      end else if (resync_o) begin
+        resync_cnt_q <= resync_cnt_q - 1'b1;
+      end
+      if (!mem_rst_ni || resync_cnt_q != '0) begin
+        ready_q <= 1'b0;
+      end else if (&test_idle && mode_claimed == '0) begin
+        ready_q <= 1'b1;
+      end
+      boot_want_q <= need_boot;
+    end
+  end
+
+  assign resync_o = mem_up_q && resync_cnt_q != '0;
+  assign resync_last = resync_o && resync_cnt_q == RESYNC_W'(1);
+  assign need_boot = (~loaded & MEMS_USED) != '0;
+
+  // Batch fit
+  logic [MAX_MEMS-1:0] in_group;
+  logic [MAX_MEMS-1:0] over_budget;
+  logic [MAX_MEMS-1:0] fit_cand;
+  logic [MAX_MEMS-1:0] fit;
+  logic [MAX_MEMS-1:0] fit_reached;
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      in_group[mem] = MEMS_USED[mem] & (cfg_i.group[mem] == run_group_q);
+      over_budget[mem] = BUDGET_W'(cfg_i.weight[mem]) > cfg_i.budget;
+    end
+    if (state_q == ST_RECALC) begin
+      fit_cand = batch_q & in_group;
+    end else begin
+      fit_cand = todo_q & in_group & ~over_budget;
+    end
+  end
+
+  ol_sched_fit u_fit (
+      .cand_i   (fit_cand),
+      .weight_i (cfg_i.weight),
+      .budget_i (cfg_i.budget),
+      .single_i (run_opt_q.log),
+      .fit_o    (fit),
+      .reached_o(fit_reached)
+  );
+
+  // Batch results
+  logic [MAX_MEMS-1:0] batch_fail;
+  logic [MAX_MEMS-1:0] batch_idle;
+  logic                march_live;
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      batch_fail[mem] = first_fail_i[mem].valid |
+          (run_opt_q.misr & run_opt_q.misr_check & ~misr_match_i[mem]);
+    end
+  end
+
+  assign batch_idle = resp_idle_i | ~batch_q;
+  assign march_live = !march_ended_q && (state_q inside {ST_MARCH, ST_HOLD, ST_APPLY, ST_RECALC,
+                                                         ST_DRAIN});
+
+  // Run control
+  logic abort_now;
+
+  assign abort_now = abort_i || abort_req_q;
+
+  always_comb begin
+    state_d = state_q;
+    pend_prod_d = pend_prod_q;
+    pend_infield_d = pend_infield_q;
+    pend_group_d = pend_group_q;
+    pend_opt_d = pend_opt_q;
+    run_group_d = run_group_q;
+    run_opt_d = run_opt_q;
+    run_fail_d = run_fail_q;
+    abort_req_d = abort_req_q;
+    aborting_d = aborting_q;
+    march_ended_d = march_ended_q | march_done_i;
+    delay_d = '0;
+    todo_d = todo_q;
+    batch_d = batch_q;
+    bypass_d = bypass_q;
+    run_mask_d = run_mask_q;
+    verdict_d = verdict_q;
+    claim_d = '0;
+    finish_d = '0;
+    march_run_d = march_run_q;
+    march_start_d = 1'b0;
+    march_abort_d = 1'b0;
+    hold_d = hold_q;
+    mask_we_d = 1'b0;
+    march_mask_d = march_mask_q;
+    cmd_refused_d = 1'b0;
+    done_event_d = 1'b0;
+    fail_event_d = 1'b0;
+
+    // Abort before start, as in a command write
+    if (abort_i && state_q inside {ST_IDLE, ST_BOOT}) begin
+      pend_prod_d = 1'b0;
+      pend_infield_d = 1'b0;
+    end else if (abort_i) begin
+      abort_req_d = 1'b1;
+    end
+
+    if (cmd_i.start) begin
+      if (cmd_i.run == RUN_PROD && !pend_prod_d) begin
+        pend_prod_d  = 1'b1;
+        pend_group_d = cmd_i.group;
+        pend_opt_d   = cmd_i.opt;
+      end else if (cmd_i.run == RUN_INFIELD && !pend_infield_d) begin
+        pend_infield_d = 1'b1;
+      end else begin
+        cmd_refused_d = 1'b1;
+      end
+    end
+
+    // Claimed collars left over from a controller reset become dirty
+    if (resync_last) begin
+      finish_d = mode_claimed;
+    end
+
+    unique case (state_q)
+      ST_IDLE: begin
+        if (ready_q && !march_busy_i && !boot_busy_i) begin
+          if (need_boot) begin
+            state_d = ST_BOOT;
+          end else if (pend_prod_q && !abort_i) begin
+            state_d = ST_START;
+            pend_prod_d = 1'b0;
+            run_group_d = pend_group_q;
+            run_opt_d = pend_opt_q;
+          end
+        end
+      end
+
+      ST_BOOT: begin
+        if (boot_done_i || !mem_rst_ni) begin
+          state_d = ST_IDLE;
+        end
+      end
+
+      // Run start boundary: the algorithm and run fields commit in this cycle
+      ST_START: begin
+        for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+          if (in_group[mem]) begin
+            verdict_d[mem] = VERDICT_NONE;
+          end
+        end
+        todo_d = in_group;
+        run_fail_d = 1'b0;
+        aborting_d = 1'b0;
+        state_d = ST_FORM;
+      end
+
+      ST_FORM: begin
+        if (abort_now) begin
+          state_d = ST_IDLE;
+        end else begin
+          for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+            if (todo_q[mem] && in_group[mem] && over_budget[mem] && fit_reached[mem]) begin
+              verdict_d[mem] = VERDICT_SKIPPED;
+              todo_d[mem] = 1'b0;
+            end
+          end
+          if (fit == '0) begin
+            state_d = ST_IDLE;
+          end else begin
+            todo_d = todo_d & ~fit;
+            batch_d = fit;
+            run_mask_d = fit;
+            claim_d = fit;
+            if (run_opt_q.bira) begin
+              bypass_d = bypass_q | fit;
+            end
+            state_d = ST_CLAIM;
+          end
+        end
+      end
+
+      ST_CLAIM: begin
+        if (abort_now) begin
+          // Finish only once every claim has taken effect
+          if ((batch_q & ~mode_claimed) == '0) begin
+            for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+              if (batch_q[mem]) begin
+                verdict_d[mem] = VERDICT_ABORTED;
+              end
+            end
+            finish_d = batch_q;
+            batch_d = '0;
+            run_mask_d = '0;
+            state_d = ST_IDLE;
+          end
+        end else if ((batch_q & ~owned) == '0) begin
+          march_start_d = 1'b1;
+          march_run_d.mask = batch_q;
+          march_run_d.last_index = last_index(batch_q);
+          march_run_d.base_index = '0;
+          march_run_d.alg = cfg_i.alg;
+          march_run_d.background = cfg_i.background;
+          march_run_d.either_down = cfg_i.either_down;
+          march_run_d.addr_mode = cfg_i.addr_mode;
+          march_run_d.misr = run_opt_q.misr;
+          march_run_d.log = run_opt_q.log;
+          march_mask_d = batch_q;
+          march_ended_d = 1'b0;
+          state_d = ST_MARCH;
+        end
+      end
+
+      // The hold is released one cycle after a mask write, while at_boundary is still high
+      ST_MARCH: begin
+        hold_d = 1'b0;
+        if (abort_now) begin
+          march_abort_d = !march_ended_q;
+          aborting_d = 1'b1;
+          state_d = ST_DRAIN;
+        end else if (march_ended_q) begin
+          state_d = ST_DRAIN;
+        end else if (pending_i.power) begin
+          hold_d  = 1'b1;
+          state_d = ST_HOLD;
+        end
+      end
+
+      ST_HOLD: begin
+        if (abort_now) begin
+          march_abort_d = !march_ended_q;
+          aborting_d = 1'b1;
+          hold_d = 1'b0;
+          state_d = ST_DRAIN;
+        end else if (march_ended_q) begin
+          hold_d  = 1'b0;
+          state_d = ST_DRAIN;
+        end else if (march_at_boundary_i) begin
+          state_d = ST_APPLY;
+        end
+      end
+
+      // Power boundary: budget, weights and groups commit in this cycle
+      ST_APPLY: begin
+        state_d = ST_RECALC;
+      end
+
+      ST_RECALC: begin
+        for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+          if (batch_q[mem] && !fit[mem]) begin
+            verdict_d[mem] = VERDICT_CANCELLED;
+          end
+        end
+        finish_d = batch_q & ~fit;
+        batch_d = fit;
+        march_mask_d = fit;
+        mask_we_d = 1'b1;
+        if (fit == '0) begin
+          march_abort_d = 1'b1;
+          state_d = ST_DRAIN;
+        end else begin
+          state_d = ST_MARCH;
+        end
+      end
+
+      ST_DRAIN: begin
+        hold_d = 1'b0;
+        if (abort_now) begin
+          aborting_d = 1'b1;
+        end
+        if (march_ended_q && batch_idle == '1) begin
+          delay_d = delay_q + 1'b1;
+          if (delay_q == DELAY_W'(VERDICT_DELAY - 1)) begin
+            state_d = ST_VERDICT;
+          end
+        end
+      end
+
+      ST_VERDICT: begin
+        for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+          if (batch_q[mem]) begin
+            if (aborting_q) begin
+              verdict_d[mem] = VERDICT_ABORTED;
+            end else if (batch_fail[mem]) begin
+              verdict_d[mem] = VERDICT_FAIL;
+              run_fail_d = 1'b1;
+            end else begin
+              verdict_d[mem] = VERDICT_PASS;
+            end
+          end
+        end
+        finish_d = batch_q;
+        batch_d = '0;
+        run_mask_d = '0;
+        state_d = aborting_q ? ST_IDLE : ST_FORM;
+      end
+
+      default: begin
+        state_d = ST_IDLE;
+      end
+    endcase
+
+    // Collar reset during a production run: the queues are gone, so end the run at once
+    if (!mem_rst_ni && !(state_q inside {ST_IDLE, ST_BOOT})) begin
+      for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+        if (batch_q[mem]) begin
+          verdict_d[mem] = VERDICT_ABORTED;
+        end
+      end
+      march_abort_d = march_live;
+      finish_d = '0;
+      claim_d = '0;
+      march_start_d = 1'b0;
+      mask_we_d = 1'b0;
+      hold_d = 1'b0;
+      batch_d = '0;
+      run_mask_d = '0;
+      state_d = ST_IDLE;
+    end
+
+    // Run end
+    if (state_q != ST_IDLE && state_q != ST_BOOT && state_d == ST_IDLE) begin
+      done_event_d = 1'b1;
+      fail_event_d = run_fail_d;
+      todo_d = '0;
+      bypass_d = '0;
+      abort_req_d = 1'b0;
+      aborting_d = 1'b0;
+    end
+  end
+
+  // Release of dirty memories outside the batch
+  assign release_d = release_i & mode_dirty & ~batch_q & ~claim_d;
+
+  // Memory state
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      if (!MEMS_USED[mem]) begin
+        mem_state_d[mem] = MS_SERVICE;
+      end else if (finish_q[mem]) begin
+        mem_state_d[mem] = MS_DIRTY;
+      end else if (batch_q[mem]) begin
+        mem_state_d[mem] = owned[mem] ? MS_OFFLINE : MS_CLAIMED;
+      end else if (mode_claimed[mem]) begin
+        mem_state_d[mem] = MS_CLAIMED;
+      end else if (mode_dirty[mem] && !release_q[mem]) begin
+        mem_state_d[mem] = MS_DIRTY;
+      end else if (!loaded[mem]) begin
+        mem_state_d[mem] = MS_REPAIRING;
+      end else begin
+        mem_state_d[mem] = MS_SERVICE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      pend_prod_q <= 1'b0;
+      pend_infield_q <= 1'b0;
+      pend_group_q <= '0;
+      pend_opt_q <= '0;
+      run_group_q <= '0;
+      run_opt_q <= '0;
+      run_fail_q <= 1'b0;
+      abort_req_q <= 1'b0;
+      aborting_q <= 1'b0;
+      march_ended_q <= 1'b0;
+      delay_q <= '0;
+      todo_q <= '0;
+      batch_q <= '0;
+      bypass_q <= '0;
+      run_mask_q <= '0;
+      verdict_q <= {MAX_MEMS{VERDICT_NONE}};
+      mem_state_q <= {MAX_MEMS{MS_SERVICE}};
+      claim_q <= '0;
+      finish_q <= '0;
+      release_q <= '0;
+      march_run_q <= '0;
+      march_start_q <= 1'b0;
+      march_abort_q <= 1'b0;
+      hold_q <= 1'b0;
+      mask_we_q <= 1'b0;
+      march_mask_q <= '0;
+      cmd_refused_q <= 1'b0;
+      done_event_q <= 1'b0;
+      fail_event_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      pend_prod_q <= pend_prod_d;
+      pend_infield_q <= pend_infield_d;
+      pend_group_q <= pend_group_d;
+      pend_opt_q <= pend_opt_d;
+      run_group_q <= run_group_d;
+      run_opt_q <= run_opt_d;
+      run_fail_q <= run_fail_d;
+      abort_req_q <= abort_req_d;
+      aborting_q <= aborting_d;
+      march_ended_q <= march_ended_d;
+      delay_q <= delay_d;
+      todo_q <= todo_d;
+      batch_q <= batch_d;
+      bypass_q <= bypass_d;
+      run_mask_q <= run_mask_d;
+      verdict_q <= verdict_d;
+      mem_state_q <= mem_state_d;
+      claim_q <= claim_d;
+      finish_q <= finish_d;
+      release_q <= release_d;
+      march_run_q <= march_run_d;
+      march_start_q <= march_start_d;
+      march_abort_q <= march_abort_d;
+      hold_q <= hold_d;
+      mask_we_q <= mask_we_d;
+      march_mask_q <= march_mask_d;
+      cmd_refused_q <= cmd_refused_d;
+      done_event_q <= done_event_d;
+      fail_event_q <= fail_event_d;
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    if (state_q == ST_IDLE || state_q == ST_BOOT) begin
+      apply_o = '1;
+    end else begin
+      apply_o = '0;
+      apply_o.alg = state_q == ST_START;
+      apply_o.run = state_q == ST_START;
+      apply_o.power = state_q == ST_APPLY;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      collar_ctrl_o[mem].claim = claim_q[mem];
+      collar_ctrl_o[mem].finish = finish_q[mem];
+      collar_ctrl_o[mem].release_svc = release_q[mem];
+      collar_ctrl_o[mem].resync = resync_o & MEMS_USED[mem];
+      collar_ctrl_o[mem].repair_bypass = bypass_q[mem];
+    end
+  end
+
+  always_comb begin
+    unique case (state_q)
+      ST_IDLE: run_type_o = RUN_NONE;
+      ST_BOOT: run_type_o = RUN_BOOT;
+      default: run_type_o = RUN_PROD;
+    endcase
+  end
+
+  assign run_active_o = state_q != ST_IDLE;
+  assign run_pending_o = {pend_infield_q, pend_prod_q, boot_want_q};
+  assign cmd_refused_o = cmd_refused_q;
+  assign verdict_o = verdict_q;
+  assign mem_state_o = mem_state_q;
+  assign func_refused_o = refused;
+  assign boot_req_o = state_q == ST_BOOT;
+  assign run_start_o = march_start_q;
+  assign run_mask_o = run_mask_q;
+  assign march_start_o = march_start_q;
+  assign march_run_o = march_run_q;
+  assign march_abort_o = march_abort_q;
+  assign march_hold_o = hold_q;
+  assign march_mask_we_o = mask_we_q;
+  assign march_mask_o = march_mask_q;
+  assign done_event_o = done_event_q;
+  assign fail_event_o = fail_event_q;
+
+  // Fields this unit does not use
+  logic unused_inputs;
+  assign unused_inputs = ^{pending_i.alg, pending_i.run, pending_i.window, cfg_i.infield_group,
+                           cfg_i.soft_repair, cfg_i.retention_delay, first_fail_i,
+                           collar_stat_i, march_credits_home_i};
+
+  // Assertions
+  function automatic int unsigned weight_sum(input logic [MAX_MEMS-1:0] mask,
+                                             input logic [MAX_MEMS-1:0][WEIGHT_W-1:0] weight);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      if (mask[mem]) begin
+        sum += int'(weight[mem]);
+      end
+    end
+    return sum;
+  endfunction
+
+  logic [MAX_MEMS-1:0] claim_vec;
+  logic [MAX_MEMS-1:0] finish_vec;
+  logic [MAX_MEMS-1:0] release_vec;
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      claim_vec[mem]   = collar_ctrl_o[mem].claim;
+      finish_vec[mem]  = collar_ctrl_o[mem].finish;
+      release_vec[mem] = collar_ctrl_o[mem].release_svc;
+    end
+  end
+
+  // A collar reset leaves credits out until the resynchronization reloads them, so the budget
+  // is checked once the collars are back and idle.
+  `OL_ASSERT(a_budget, !ready_q || !mem_rst_ni || weight_sum(inflight_i & MEMS_USED, cfg_i.weight
+             ) <= int'(cfg_i.budget), clk_i, rst_ni)
+  `OL_ASSERT(a_claim_mode, (claim_vec & (mode_claimed | ~MEMS_USED)) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_claim_in_run, claim_vec != '0 |-> run_type_o == RUN_PROD, clk_i, rst_ni)
+  `OL_ASSERT(a_finish_not_dirty, (finish_vec & (mode_dirty | ~MEMS_USED)) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_release_dirty, (release_vec & ~mode_dirty) == '0 && (release_vec & batch_q) == '0,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_start_owned, march_start_o |-> (march_run_o.mask & ~owned) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_start_ready, march_start_o |-> !march_busy_i && !boot_busy_i && !resync_o, clk_i,
+             rst_ni)
+  `OL_ASSERT(a_one_run, !(boot_busy_i && march_busy_i), clk_i, rst_ni)
+  `OL_ASSERT(a_boot_alone, boot_req_o |-> !march_busy_i, clk_i, rst_ni)
+  `OL_ASSERT(a_mask_within_run, (run_mask_o & ~MEMS_USED) == '0 && (batch_q & ~run_mask_o) == '0,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_mask_we_boundary, march_mask_we_o |-> march_at_boundary_i && march_credits_home_i,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_mask_we_shrinks, march_mask_we_o |-> (march_mask_o & ~march_run_o.mask) == '0,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_hold_in_batch, march_hold_o |-> run_type_o == RUN_PROD, clk_i, rst_ni)
+  `OL_ASSERT(a_apply_idle, !run_active_o |-> apply_o == '1, clk_i, rst_ni)
+  `OL_ASSERT(a_done_ends_run, done_event_o |-> !run_active_o, clk_i, rst_ni)
+  `OL_ASSERT(a_fail_with_done, fail_event_o |-> done_event_o, clk_i, rst_ni)
+  `OL_ASSERT(a_refused_on_start, cmd_refused_o |-> $past(cmd_i.start), clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_known_ctrl, collar_ctrl_o, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_known_march, {march_start_o, march_abort_o, march_hold_o, march_mask_we_o},
+                   clk_i, rst_ni)
+  `OL_COVER(c_power_recalc, state_q == ST_RECALC && fit != batch_q, clk_i, rst_ni)
+  `OL_COVER(c_abort_march, march_abort_o, clk_i, rst_ni)
+
 endmodule
