@@ -14,7 +14,7 @@ SDC = syn/ol_mbist.sdc
 
 # verification
 TB_F = dv/tb/tb.f
-MODEL_C = $(wildcard dv/model/*.c)
+MODEL_C = dv/model/ol_model.c
 TEST_LIST = dv/tests/tests.list
 TEST_TIMEOUT = 300
 MURPHI_MODELS = $(wildcard dv/murphi/*.m)

@@ -144,9 +144,14 @@ Repair outputs as the macro sees them
 
 A macro with redundancy has two spare rows and one spare I/O. When ``mem_rep_row_en_o[k]`` is
 high, every access whose row equals ``mem_rep_row_o[k]`` goes to spare row ``k`` instead of the
-array row. Spare row 0 wins if both entries name the same row. When ``mem_rep_io_en_o`` is high,
-bit ``mem_rep_io_o`` of every word is stored in and read from the spare I/O column. A spare holds
-no defined data until it is written.
+array row. Only the memory's own row bits are compared. Spare row 0 wins if both entries name
+the same row. When ``mem_rep_io_en_o`` is high, bit ``mem_rep_io_o`` of every word, spare-row
+words included, is stored in and read from the spare I/O column. An index at or above the width
+replaces nothing. A spare holds no defined data until it is written (the testbench's macro models
+start spares at zero).
+
+The macro enable ``mem_men_o`` is high exactly when ``mem_wen_o`` or ``mem_ren_o`` is high, and
+the two are never high together.
 
 Clocks and resets
 -----------------
@@ -339,8 +344,11 @@ The ROM holds March C- exactly as the March algorithm article gives it in its Se
 
 The "MBIST test principles, Part 1" primer (Section 2.2) writes the first element as ascending
 and the last as descending. We follow the March algorithm article and leave both to the
-either-order bit. A second ROM program, the retention pass, is ``{⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1)}``
-with a pause before each read element.
+either-order bit. A second ROM program, the retention pass, is ``{⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1)}``.
+Before each of its read elements the engine stops, waits until every write has executed, and
+then pauses for ``RET_DELAY`` cycles. RAM programs never pause. A production run with the
+retention option runs the retention pass on each batch after the selected algorithm, and
+``ALG.select = 3`` runs the retention pass alone.
 
 The microcode RAM has two banks of 16 words. ``ALG.select`` picks the ROM (0), RAM bank 0 (1),
 RAM bank 1 (2) or the retention pass (3).
