@@ -1,0 +1,381 @@
+Olivenite-MBIST verification
+============================
+
+We verify ``ol_mbist`` at the top level with a SystemVerilog testbench. The expected results
+come from a transaction-level reference model in C, which the simulator calls through DPI-C. The
+model is written from ``interface.rst``, the register header and the two reference documents,
+"March algorithms: element operation sequences and SAF/TF/CF fault coverage" (the March
+algorithm article) and "MBIST test principles, Part 1", and never from the RTL. The SRAM macros
+with their redundancy and the fuse box are behavioural testbench models behind the same digital
+pins that the real parts have. Faults are injected into the macro models and into the reference
+model from one plain-text fault list, so both see the same defective array.
+
+Reference model
+---------------
+
+The model lives in ``dv/model/ol_model.c`` with its prototypes in ``dv/model/ol_model.h``. It is
+C99 that also compiles as C++, because Verilator builds DPI sources with its C++ compiler. It
+includes ``sw/ol_regs.h`` and builds the March C- ROM, the retention pass and every register
+address from the header's constants, so a header that drifts from the specification breaks the
+model's self-test or the top-level tests.
+
+For every memory the model keeps the geometry, the array contents, the two spare rows and the
+spare I/O column, the repair and the injected faults. It does not count cycles. A call to
+``olm_run`` executes one batch of one algorithm as the specification describes it: one index
+sequence sized for the largest memory of the batch, every index at or above a memory's own word
+count skipped for that memory, the slots of an element on one index before the next index, the
+row-fast map and the backgrounds per memory. The memories of a batch advance in lockstep, and
+within one operation the lower memory index goes first. The retention pass pauses before each of
+its read elements, and the pause is where retention faults act (see below).
+
+Each run starts a new record for the memories of its mask: verdict, first-fail record, signature
+and fail map. Memories outside the mask keep their records. In MISR mode no compare is made, so
+the verdict is pass and the testbench compares ``olm_misr`` with ``MISR_EXP`` itself when the run
+checks the signature. A run with logging clears the fail log first and appends every failing
+compare. The hardware logs only single-memory batches, but the model accepts more and then orders
+entries by operation and then by memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``olm_reset(num_mems)``, ``olm_set_geom(mem, addr_bits, width, col_bits)``
+     - Clear everything and size the build. A memory without geometry makes ``olm_run`` fail.
+   * - ``olm_load_faults(path)``, ``olm_clear_faults()``
+     - Add the faults of a list, or drop them all. ``olm_load_faults`` returns the number of faults
+       added, or -1 for a missing file or a bad line, in which case nothing is added.
+   * - ``olm_poke(mem, addr, data)``, ``olm_peek(mem, addr)``
+     - Backdoor access to the array word at a physical address, past the repair and the faults.
+   * - ``olm_write(mem, addr, data, bmask)``, ``olm_read(mem, addr)``
+     - One macro write or read with the current repair and every fault applied.
+   * - ``olm_set_repair(mem, row0_en, row0, row1_en, row1, io_en, io)``
+     - The repair that runs, writes and reads see.
+   * - ``olm_set_ucode(bank, elem, word)``, ``olm_program_word(alg, elem)``
+     - Load the microcode RAM, and read back any program word (ROM, RAM banks, retention pass).
+   * - ``olm_set_retention_delay(cycles)``
+     - The retention pause, ``RET_DELAY``. A negative value is refused with -1.
+   * - ``olm_run(mem_mask, alg, background, either_down, addr_mode, misr, log_en)``
+     - Run one batch. Returns -1 for a bad argument.
+   * - ``olm_verdict``, ``olm_ff_valid``, ``olm_ff_addr``, ``olm_ff_element``, ``olm_ff_step``,
+       ``olm_ff_expected``, ``olm_ff_actual``, ``olm_misr``
+     - The record of one memory. Verdicts use the codes of ``VERDICT_LO``.
+   * - ``olm_log_count``, ``olm_log_mem``, ``olm_log_addr``, ``olm_log_element``,
+       ``olm_log_step``, ``olm_log_mask``
+     - The fail log, oldest entry first.
+   * - ``olm_failmap_clear(mem)``, ``olm_failmap_add(mem, addr, mask)``
+     - Edit the fail map of a memory, for BIRA checks on maps that no run produced.
+   * - ``olm_bira_exhaustive(mem)``, ``olm_bira_row(k)``, ``olm_bira_io()``
+     - Exact repairability of the fail map with at most two rows and one I/O, and the assignment
+       found (-1 for an unused spare).
+   * - ``olm_fuse_word(index, valid_record, ...)``
+     - Word 0 or 1 of a fuse record, with a parity that is wrong when ``valid_record`` is 0.
+   * - ``olm_reg(name)``
+     - A register address by its header name without ``OL_REG_``. Indexed registers are written
+       ``MEM_CFG(3)`` or ``MEM_CFG[3]``. An unknown name gives ``0xFFFFFFFF``.
+
+A bad argument also prints a line starting with ``error:`` on the standard error, which the test
+runner counts as a failure.
+
+The fail map of a memory collects, per row, the bits that failed in its last run. The exhaustive
+search tries no spare I/O and then every bit in ascending order, and takes the first choice that
+leaves at most two rows with fails. This is the same as trying every pair of rows, because only
+rows that still hold a fail can help. The block's own analysis is allowed to return any covering
+assignment, so the block's verdict is compared with this search and its assignment is checked by
+applying it to the fail map.
+
+Macro model
+-----------
+
+``dv/tb/ol_mem_model.sv`` is one single-port macro with redundancy. Its parameters are
+``MEM_INDEX``, ``ADDR_BITS``, ``WIDTH`` and ``COL_BITS``, and the testbench sets them from
+``GEOM``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - macro clock
+   * - ``men_i``, ``wen_i``, ``ren_i``
+     - in
+     - 1
+     - enable, write and read
+   * - ``addr_i``
+     - in
+     - 13
+     - address, bits at and above ``ADDR_BITS`` ignored
+   * - ``din_i``, ``bm_i``
+     - in
+     - 64
+     - write data and bit mask (1 writes the bit)
+   * - ``dout_o``
+     - out
+     - 64
+     - read data in the cycle after the read, zero above ``WIDTH``, held when not reading
+   * - ``rep_row_en_i``, ``rep_row_i``
+     - in
+     - 2, 2 x 12
+     - spare row enables and the rows they replace, compared on the row bits only
+   * - ``rep_io_en_i``, ``rep_io_i``
+     - in
+     - 1, 6
+     - spare I/O enable and the bit it replaces (an index at or above ``WIDTH`` replaces nothing)
+
+The testbench reaches the model through these functions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``load_faults(path)``
+     - Add the lines of a list whose memory field is ``MEM_INDEX``. Every line is checked, and a
+       bad line or a missing file stops the simulation with ``$fatal``.
+   * - ``clear_faults()``
+     - Drop all faults.
+   * - ``poke(addr, data)``, ``peek(addr)``
+     - Backdoor access to the array word, as in the reference model. A poke counts as a write
+       for retention.
+
+A concurrent assertion checks that ``wen_i`` and ``ren_i`` are never high together and that
+``men_i`` is high exactly when one of them is. In a four-state simulator it also fails on
+unknown values, which a real macro would not accept either.
+
+Both models start with every spare cell at zero. The specification leaves spare contents
+undefined until written, and zero keeps the two models in step.
+
+Fuse box model
+--------------
+
+``dv/tb/ol_fuse_model.sv`` holds 32 words, set by ``set_word(index, data)``, and zero until set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock and asynchronous active-low reset
+   * - ``req_i``, ``addr_i``
+     - in
+     - 1, 5
+     - request and word address
+   * - ``ack_o``, ``data_o``
+     - out
+     - 1, 32
+     - one-cycle acknowledge with the word
+
+Each request is answered after a latency drawn with ``$urandom`` from 1 to 16 cycles, counted
+from the first cycle the request is seen to the acknowledge cycle, so the testbench's seed fixes
+the sequence. Outside the acknowledge cycle ``data_o`` carries random noise. Assertions check
+that the request stays high with a stable address until its acknowledge, and that it is low in
+the cycle after the acknowledge.
+
+Fault model
+-----------
+
+Faults sit on cells. A cell is one bit of an array word, one bit of a spare-row word, or one cell
+of the spare I/O column, which has a cell for every array word and every spare-row word. Each
+bit of an access is routed in this order:
+
+#. Bit ``rep_io`` of every word, array or spare row, goes to the spare I/O cell of that word
+   when the spare I/O is enabled.
+#. Otherwise a word whose row is replaced goes to its spare row (entry 0 when both entries name
+   the row), and the spare rows never see decoder faults.
+#. Otherwise the address decoder applies. A no-cell address reaches nothing, a shared-cell
+   address ``a`` reaches the cell of ``b``, and an extra-cell address ``a`` reaches its own cell
+   and that of ``b``.
+
+A write of data ``d`` with mask ``m`` then acts in three steps:
+
+#. Every written bit updates its cells. A stuck-at cell keeps its value, and a transition fault
+   blocks a change in its direction. The value a cell held before decides whether the write is
+   a transition (up or down) or a non-transition write. Bits with a zero mask are not written.
+#. Idempotent and write-disturb coupling faults act, in list order, when their aggressor saw the
+   matching event in this write. An idempotent fault forces its victim to the given value, and a
+   write-disturb fault inverts it. These effects do not trigger further coupling.
+#. Every state coupling fault whose aggressor now holds its state forces its victim, in list
+   order.
+
+A stuck-at victim never changes. A read returns the value of each cell, zero for a bit that
+reaches no cell, and the AND of both cells for an extra-cell address. Reads have no side
+effects. Backdoor pokes apply no fault, so a preload can break a state coupling until the next write
+to a word that holds a fault.
+
+A retention fault turns its cell from ``v`` to ``!v`` once the cell has not been written for its
+hold time ``T``. The macro model counts clock cycles from each write of the cell and applies the
+decay before the access of the cycle in which ``T`` is reached, so a read exactly ``T`` cycles
+after the write already sees it. The reference model has no clock and applies the decay only at
+the pauses of the retention pass, when ``T`` is at most ``RET_DELAY``. The two agree as long as a
+test picks every ``T`` either at most ``RET_DELAY`` or longer than any run of the test, and the
+case files use 40,000 cycles for that reason.
+
+Fault lists
+-----------
+
+A fault list has one fault a line, in the form ``MEMORY KIND FIELDS``, with fields separated by
+blanks. Text after ``#`` is a comment. Numbers are decimal or hexadecimal with ``0x``. The memory
+index is 0 to 15, and lines for memories beyond the build are checked for syntax and skipped. The
+reference model takes lines of up to 511 characters and up to 256 faults per memory.
+
+Cells are written as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Cell
+     - Example
+   * - ``ADDR.BIT``
+     - bit of an array word
+     - ``0x123.7``
+   * - ``sK.COL.BIT``
+     - bit of column ``COL`` of spare row ``K``
+     - ``s1.2.17``
+   * - ``io.ADDR``
+     - spare I/O cell of an array word
+     - ``io.0x0F0``
+   * - ``io.sK.COL``
+     - spare I/O cell of a spare-row word
+     - ``io.s0.1``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fields
+     - Fault
+   * - ``sa0``, ``sa1``
+     - ``CELL``
+     - stuck at 0 or 1
+   * - ``tf_up``, ``tf_down``
+     - ``CELL``
+     - the cell cannot rise (0 to 1) or cannot fall
+   * - ``cfid``
+     - ``AGGRESSOR up|down VICTIM VALUE``
+     - a rise or fall of the aggressor forces the victim to ``VALUE``
+   * - ``cfst``
+     - ``AGGRESSOR STATE VICTIM VALUE``
+     - while the aggressor holds ``STATE`` the victim is forced to ``VALUE``
+   * - ``cfwd``
+     - ``AGGRESSOR STATE VICTIM``
+     - a non-transition write of ``STATE`` to the aggressor inverts the victim, which may be the
+       aggressor itself
+   * - ``af_none``
+     - ``ADDR``
+     - the address reaches no cell
+   * - ``af_extra``
+     - ``ADDR OTHER``
+     - the address also writes the word of ``OTHER``
+   * - ``af_shared``
+     - ``ADDR OTHER``
+     - the address reaches the word of ``OTHER`` instead of its own
+   * - ``ret``
+     - ``CELL VALUE CYCLES``
+     - the cell loses ``VALUE`` after ``CYCLES`` (at least 1) without a write
+
+For example, ``0 cfid 0x100.4 up 0x180.4 1`` makes every rise of bit 4 at address 0x100 of
+memory 0 set bit 4 at address 0x180. A list is refused if a cell has two stuck-at faults, an
+address has two decoder faults, a coupling fault other than ``cfwd`` names one cell twice, or a
+decoder fault names one address twice.
+
+The case files in ``dv/tests/cases`` each begin with a short summary of this syntax and say what
+March C- shows. They are placed on memory 0 of the default build (4,096 words of 32 bits, 2
+column bits), except ``mixed.faults``. The results below are for March C- with the solid
+background and column-fast addressing on a zero preload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Fault
+     - First fail (element, step, address)
+   * - ``sa0.faults``, ``sa1.faults``
+     - stuck-at 0 and 1
+     - 2, 0, 0x123 and 1, 0, 0xA5C
+   * - ``tf_up.faults``, ``tf_down.faults``
+     - transition faults
+     - 2, 0, 0x2B1 and 3, 0, 0x7E0
+   * - ``cfid_up.faults``, ``cfid_down.faults``
+     - idempotent coupling
+     - 1, 0, 0x180 and 2, 0, 0x400
+   * - ``cfst.faults``
+     - state coupling
+     - 2, 0, 0x300
+   * - ``cfwd_w0.faults``
+     - w0 write disturb on itself
+     - 1, 0, 0x055
+   * - ``cfwd_w1.faults``
+     - w1 write disturb on itself
+     - none, while ⇑(r1,w1,r1) after initialization fails at its step 2
+   * - ``af_none.faults``, ``af_extra.faults``, ``af_shared.faults``
+     - decoder faults
+     - 2, 0, 0x321 and 1, 0, 0x011 and 1, 0, 0x0A0
+   * - ``retention.faults``
+     - two retention faults of 40,000 cycles
+     - none, while the retention pass fails at element 1 at 0x444
+   * - ``spare_row.faults``, ``spare_io.faults``
+     - stuck-at cells in the spares
+     - seen only through a repair that uses them
+   * - ``mixed.faults``
+     - one fault on each of the sixteen memories of ``GEOM_MIXED``
+     - memories 11, 12 and 14 pass, every other one fails
+   * - ``bira.faults``
+     - a two-bit word, bit 17 failing in four rows and one more single-bit fail
+     - repairable with rows 0x010 and 0x1FC and the spare I/O on bit 17
+
+March C- writes 0 over a 0 only in its first element, and only where the preload or an earlier
+run left a 0. The w0 write disturb is therefore caught on a zero preload or from the second run
+on, and the w1 write disturb never, as the March algorithm article explains in its Section 4.
+Retention faults need the retention pass for the same reason. ``tf_down.faults`` fails already in
+element 1 when the preload left the cell at 1.
+
+Model self-test
+---------------
+
+``dv/model/ol_model_test.c`` checks the model against results worked out by hand from the
+specification and the March algorithm article: the ROM words, register addresses, fuse words and
+parity, every fault kind under March C- and under a read-write-read RAM program, backgrounds,
+row-fast order, the signature, repair and faults in the spares, retention pauses, the order of
+effects within one write, the fault-list checks and the exhaustive search on hand-made maps. It
+also runs every case file. It is built with any C99 compiler and takes the case folder as its
+argument, for example:
+
+.. code-block:: sh
+
+   gcc -std=c99 -O2 -Wall -o build/model/ol_model_test dv/model/ol_model_test.c dv/model/ol_model.c
+   build/model/ol_model_test dv/tests/cases
+
+It writes its scratch lists to ``$TMPDIR`` (``/tmp`` by default), prints each failed check and
+ends with the line ``N passed, N failed``. The exit code is 1 when a check failed. The self-test
+passes with GCC 12, and the macro and fuse box models compile and run in the simulator and in
+Verilator 5.
+
+What is not built yet
+---------------------
+
+The model covers offline runs of one batch, the fail log, the signature, the fault kinds above,
+repair, fuse words and the exhaustive BIRA search. It does not yet model the following, and tests
+that need them take their expected values from elsewhere or wait:
+
+- the block's own redundancy analysis (must-repair rules and the eight-entry table) and the
+  repair register it loads,
+- the boot run that reloads repair from the fuse box, with ``FUSE_ERR`` for bad records,
+- in-field window runs and the functional read values during them,
+- batch formation under the power budget, and the skipped, cancelled and aborted verdicts, which
+  the testbench derives from the registers it wrote.
+
+Test plan
+---------
+
+The tests are listed in ``dv/tests/tests.list``.
