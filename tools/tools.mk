@@ -13,6 +13,11 @@ SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top tb -F {rtl} -F $(TB_F) $(MODEL_C)
 SIM_BUILD = $(SIM) --lint-only
 SIM_RUN = $(SIM) --seed {seed} +test={test} +seed={seed}
 
+# unit testbenches, each with its own file list in UNIT_DIR
+UNIT_SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top {config} -F {rtl} -F $(UNIT_DIR)/{config}.f $(MODEL_C)
+UNIT_BUILD = $(UNIT_SIM) --lint-only
+UNIT_RUN = $(UNIT_SIM) --seed {seed} +test={test} +seed={seed}
+
 # synthesis lint
 # --portable also refuses loops and second drivers in logic that no output reads.
 SYNTH_LINT = $(SYNTH_EXE) lint --top $(TOP) --rules chip --no-latches --portable \
