@@ -14,6 +14,7 @@ SDC = syn/ol_mbist.sdc
 
 # verification
 TB_F = dv/tb/tb.f
+UNIT_DIR = dv/unit
 MODEL_C = dv/model/ol_model.c
 TEST_LIST = dv/tests/tests.list
 TEST_TIMEOUT = 300
@@ -40,13 +41,14 @@ JOBS := $(shell nproc)
 include tools/tools.mk
 
 RUNNER = $(PYTHON) dv/tests/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-  --configs '$(CONFIGS)' --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
+  --configs '$(CONFIGS)' --build '$(SIM_BUILD)' --run '$(SIM_RUN)' \
+  --units $(UNIT_DIR) --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)'
 
 LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
-.PHONY: help ci lint test elab mutants model synth check-tools tool-versions
+.PHONY: help ci lint test model-selftest elab mutants model synth check-tools tool-versions
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
@@ -70,8 +72,15 @@ $(LINT_RUNS): lint-%:
 	$(SLANG) --quiet -Werror --top $(TOP) -G NUM_MEMS=$* -F $(RTL_F)
 
 # simulation
-test:
+test: model-selftest
 	$(RUNNER) --rtl $(RTL_F) --out $(BUILD)/test $(TEST_LIST)
+
+# The reference model's own checks against hand-worked results
+model-selftest:
+	@mkdir -p $(BUILD)/model
+	$(CC) -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD)/model/ol_model_test \
+	  dv/model/ol_model_test.c $(MODEL_C)
+	$(BUILD)/model/ol_model_test dv/tests/cases
 
 # synthesis lint
 elab: $(ELAB_RUNS)

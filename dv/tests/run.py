@@ -2,11 +2,13 @@
 """Run the test list on the simulator in parallel and report each run.
 
 A line of the list reads NAME CONFIG SEED [known REASON], where CONFIG is the
-NUM_MEMS of the build and `known` marks a listed known issue, whose result is
-reported apart and does not fail the suite. Text after # is a comment.
+NUM_MEMS of the top-level build or the name of a unit testbench, and `known`
+marks a listed known issue, whose result is reported apart and does not fail
+the suite. Text after # is a comment.
 
 The build and run commands come from the Makefile as templates in which
-{rtl}, {config}, {test}, {seed} and {work} are filled in. The build command
+{rtl}, {config}, {test}, {seed} and {work} are filled in, one pair for the
+top-level testbench and one for the unit testbenches. The build command
 runs once per configuration, and a configuration that does not build starts
 no run. Exit codes: 0 all passed, 1 a run failed, 2 a bad or empty list,
 3 a configuration did not build.
@@ -26,7 +28,7 @@ PASS_LINE = re.compile(r"^TEST PASSED")
 FAIL_LINE = re.compile(r"^(TEST FAILED|%?Error)")
 
 
-def parse_list(path, configs):
+def parse_list(path, configs, units):
     runs, errors, seen = [], [], set()
     try:
         with open(path) as handle:
@@ -43,8 +45,9 @@ def parse_list(path, configs):
             errors.append(f"{where}: expected NAME CONFIG SEED [known REASON]")
             continue
         name, config, seed, rest = words[0], words[1], words[2], words[3:]
-        if config not in configs:
-            errors.append(f"{where}: configuration {config} is not one of {' '.join(configs)}")
+        if config not in configs and not (units and os.path.isfile(os.path.join(units, config + ".f"))):
+            errors.append(f"{where}: configuration {config} is neither one of {' '.join(configs)}"
+                          " nor a unit testbench")
         if not seed.isdigit():
             errors.append(f"{where}: seed {seed} is not a number")
         if rest and (rest[0] != "known" or len(rest) < 2):
@@ -55,6 +58,10 @@ def parse_list(path, configs):
         runs.append({"test": name, "config": config, "seed": seed,
                      "known": " ".join(rest[1:]) if rest else None})
     return runs, errors
+
+
+def config_name(config):
+    return f"NUM_MEMS={config}" if config.isdigit() else config
 
 
 def fill(template, fields):
@@ -110,12 +117,15 @@ def main():
     parser.add_argument("--rtl", required=True, help="RTL file list")
     parser.add_argument("--out", required=True, help="folder for work and logs")
     parser.add_argument("--configs", default="1 16")
+    parser.add_argument("--units", help="folder of the unit testbenches' file lists")
+    parser.add_argument("--unit-build", help="build command template of a unit testbench")
+    parser.add_argument("--unit-run", help="run command template of a unit testbench")
     parser.add_argument("--only", help="run only the lines of this test")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=300, help="seconds per build or run")
     args = parser.parse_args()
 
-    runs, errors = parse_list(args.list, args.configs.split())
+    runs, errors = parse_list(args.list, args.configs.split(), args.units)
     if errors:
         print("\n".join(errors), file=sys.stderr)
         return 2
@@ -129,24 +139,31 @@ def main():
     # build check, once per configuration
     os.makedirs(args.out, exist_ok=True)
     rtl = os.path.abspath(args.rtl)
-    configs = sorted({run["config"] for run in runs}, key=int)
+    configs = sorted({run["config"] for run in runs})
+    unit_configs = {config for config in configs if not config.isdigit()}
+    if unit_configs and not (args.unit_build and args.unit_run):
+        print("unit testbenches are listed but no unit build and run commands were given",
+              file=sys.stderr)
+        return 2
     broken = set()
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         builds = {}
         for config in configs:
             work = os.path.join(args.out, f"c{config}")
             os.makedirs(work, exist_ok=True)
-            command = fill(args.build, {"rtl": rtl, "config": config, "work": work})
+            template = args.unit_build if config in unit_configs else args.build
+            command = fill(template, {"rtl": rtl, "config": config, "work": work})
             builds[config] = pool.submit(execute, command, os.path.join(work, "build.log"), args.timeout)
         for config, build in builds.items():
             problem, _ = build.result()
             if problem:
                 broken.add(config)
-                print(f"BUILD FAILED NUM_MEMS={config}: {problem}, see {args.out}/c{config}/build.log")
+                print(f"BUILD FAILED {config_name(config)}: {problem}, see {args.out}/c{config}/build.log")
 
     for run in runs:
         work = os.path.join(args.out, f"c{run['config']}")
-        run["command"] = fill(args.run, dict(run, rtl=rtl, work=work))
+        template = args.unit_run if run["config"] in unit_configs else args.run
+        run["command"] = fill(template, dict(run, rtl=rtl, work=work))
         run["log"] = os.path.join(work, f"{run['test']}.s{run['seed']}.log")
         if run["config"] in broken:
             run["problem"], run["seconds"] = "not built", 0.0
@@ -158,7 +175,7 @@ def main():
         for job in futures.as_completed(jobs):
             run = job.result()
             verdict = "PASS" if run["problem"] is None else "FAIL"
-            print(f"{verdict} {run['test']} NUM_MEMS={run['config']} seed={run['seed']}"
+            print(f"{verdict} {run['test']} {config_name(run['config'])} seed={run['seed']}"
                   f" ({run['seconds']:.1f} s)", flush=True)
 
     # summary
@@ -168,13 +185,13 @@ def main():
     if failed:
         print("\nfailed runs:")
         for run in failed:
-            print(f"  {run['test']} NUM_MEMS={run['config']} seed={run['seed']}: "
+            print(f"  {run['test']} {config_name(run['config'])} seed={run['seed']}: "
                   f"{run['problem']} ({run['log']})")
     if known:
         print("\nknown issues:")
         for run in known:
             state = "now passes" if run["problem"] is None else f"still fails: {run['problem']}"
-            print(f"  {run['test']} NUM_MEMS={run['config']} seed={run['seed']}: {state}"
+            print(f"  {run['test']} {config_name(run['config'])} seed={run['seed']}: {state}"
                   f" ({run['known']})")
     print(f"\n{len(listed) - len(failed)} passed, {len(failed)} failed")
     if broken:
