@@ -560,6 +560,31 @@ from the collar's own repair register, the elements are run again on the window 
 slide or close then writes the row's data into the spare row. With no free spare row, or a fail
 in a spare row, the run raises the repair interrupt and goes on.
 
+The window protocol was model-checked before the collar's window logic was written (``make
+model``, described in ``verification.rst``). Writing the models settled these rules, and the
+first four were each forced by a counterexample:
+
+- A restore of a word, whether from a slide or close or from the collar's own restore after
+  ``rst_ni``, issues only once that word's save data is in the shadow buffer.
+- Either core reset clears the collar's test queue and the request and return stage registers,
+  so no operation, beat or credit outlives it. On ``mem_rst_ni`` the controller ends the run at
+  once and issues nothing until both resets are released, every collar is test-idle and its
+  repair is loaded. The credit counts then restart at the queue depth.
+- An abort during a soft repair waits until the spare-row update has been applied, and only then
+  closes the window.
+- A spare-row update from a soft repair reaches only a collar whose repair-loaded flag is set.
+  An update for a collar that went through ``mem_rst_ni`` after the chain capture is dropped.
+- The rerun after a soft repair starts once the update has been applied. A boot load waits for a
+  soft update in progress.
+- Test operations may reach a word whose save data is still in flight, because the macro returns
+  reads in order.
+- A fence uses no macro access, so it leaves the queue even in a cycle with a functional request.
+- The steal counter counts a cycle only when the head operation could issue and a functional
+  request blocked it. A restore waiting for save data does not count.
+- A slide restores the leaving words in ascending order and then saves the entering words. The
+  collar's own restore also runs in ascending order.
+- A functional write to a redirected word updates only the shadow entry.
+
 A memory's in-field verdict is fail if any compare in any of its windows failed. Faults whose
 effect in an in-field run depends on how functional and test operations interleave (coupling
 across a window edge) are used only in offline tests.

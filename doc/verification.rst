@@ -375,6 +375,256 @@ that need them take their expected values from elsewhere or wait:
 - batch formation under the power budget, and the skipped, cancelled and aborted verdicts, which
   the testbench derives from the registers it wrote.
 
+Window protocol models
+----------------------
+
+We checked the collar's in-field window protocol with two small Murphi models
+before the window logic of the collar was written. The message model
+(``dv/murphi/ol_window_msg.m``) lets every agent move in any order and checks
+what each side may receive in each state. The pipeline model
+(``dv/murphi/ol_collar_pipe.m``) steps the collar one clock at a time, with its
+queue, per-word window state, save data in flight, restore, steal rule and
+nothing else. ``make model`` runs both with rumur outside CI. A run fails on a
+failed assertion or invariant, on a deadlock (rumur's default stuttering
+check), on a cover point that is never reached, and in the message model on
+its liveness property.
+
+Both models track data by freshness rather than by value. Every copy of a word
+(the macro word, the spare-row word, the shadow entry and save data in flight)
+carries one bit that is set when the copy equals the last functional write to
+that word. A functional write sets the copy it writes and clears every other
+copy of the word, and a test write clears the macro copy. A functional read of
+a word whose last write is known must return a fresh copy. After mem_rst_ni
+alone no word has a known last write, so its reads are not checked until it
+is written again. Idle fields are undefined, and reading one is an error, so a
+restore from an empty shadow entry shows up at once.
+
+Models and results
+~~~~~~~~~~~~~~~~~~
+
+Both models use a memory of 6 one-bit words, a window of 4 words sliding by 2
+(two windows per walk, shadow entry = address modulo 4), rows of 2 aligned
+words, one spare row, a collar queue of 2 entries with 2 credits, and up to 2
+test reads or writes per pass over a window. The engine chooses every test
+address inside the window, when to fence, whether the window fails and in
+which row, and when to abort. Functional reads and writes go to any word at
+any time. The runs below used rumur 2025.02.02 from Debian, the C output built
+with ``cc -O2 -mcx16`` and 8 threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Contents
+     - States
+     - Run time
+   * - ``ol_window_msg.m``
+     - Engine (OPEN, test ops, FENCE, SLIDE, CLOSE, abort, fail with soft
+       repair and one rerun), request and return channels with credits,
+       collar queue and window, save data returning in any order, own restore,
+       spare-row update through the repair chain, boot load, rst_ni alone,
+       mem_rst_ni alone, functional reads and writes
+     - 1,840,669
+     - 47 s (76 s CPU)
+   * - ``ol_collar_pipe.m``
+     - Same engine, clocked. Collar queue, per-word state, one save read in
+       flight with one-cycle latency, restore, steal rule with STEAL_LIMIT 2,
+       FENCE beats and credits returned one cycle after issue, soft repair,
+       rst_ni alone with the collar's own restore
+     - 153,800
+     - 21 s (31 s CPU)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Message model
+     - Pipeline model
+   * - Every functional read returns the last functional write
+     - assertion on every read
+     - assertion on every read
+   * - Test and functional sides never use the macro together
+     - test ops only on words not in service, functional accesses to the
+       macro only on words in service
+     - assertion on the port in every cycle
+   * - Test ops never reach a word that is not redirected
+     - assertion at issue
+     - assertion at issue
+   * - A message that the state does not expect is an error
+     - assertions on every receive (save data, restore, OPEN, SLIDE, CLOSE,
+       read and fence beats, credits, spare-row update, channel overflow)
+     - same checks where the pipeline has the message
+   * - No deadlock
+     - liveness: from every state the run can end with the queue empty and
+       the window closed
+     - a queued op waits at most 3 cycles, and the engine never waits more
+       than 2 cycles without progress
+   * - A functional request waits at most four cycles
+     - not applicable (no timing)
+     - assertion with WAIT_LIMIT 4
+
+With the limits lowered we found the tight bounds of the pipeline model. A
+functional request waits at most 2 cycles, which is one steal cycle followed
+by one cycle for save data in flight. A queued op waits at most 2 cycles in
+normal operation and 3 after rst_ni, when the own restore first waits for save
+data. The RTL assertions can use these numbers, since the four-cycle bound of
+the specification leaves room for the register stages that the model lacks.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- One collar, so batches of several memories and their credit lockstep are
+  not checked.
+- One-bit words, so a bit mask is either all or nothing and a masked merge is
+  not exercised. The wait for save data removes the only place a merge could
+  meet data in flight.
+- One spare row and no spare I/O, and the fuse image holds no repair. A fail
+  in the rerun, or with the spare row in use, carries on like a pass.
+- Test data, compares and fault models. Fails are chosen freely by the engine.
+- The offline claim and its error responses.
+- Overlapping resets. Each core reset is asserted only while the other is
+  released.
+- In the message model a functional access is one atomic step, so waiting is
+  a guard and not a count.
+- In the pipeline model there are no register stages between engine and
+  collar, there is no mem_rst_ni (the message model covers it), and the
+  spare-row update takes effect in the cycle the engine decides it.
+- Throughput. The in-field cycle target under 50% load is not addressed.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each trace is the shortest one that the checker printed, trimmed to the steps
+that matter.
+
+**Counterexample 1: own restore before the save data arrives.** Both models
+found it first. In the pipeline model:
+
+::
+
+   cycle 1   engine pushes OPEN
+   cycle 2   save read of word 0 issues, word 0 saving, data due in cycle 3
+             rst_ni asserts, queue dropped, own restore starts
+   cycle 3   own restore of word 0 writes the macro from its shadow entry,
+             which is still empty (the save data lands at the end of cycle 3)
+
+The word then returns to service with whatever the empty shadow entry held.
+The message model gives the same trace without cycles. The first rule (restore waits for save data) fixed it.
+
+**Counterexample 2: a test op reaches a live word after mem_rst_ni alone.** In
+the first message model the collar raised a resync flag after a reset, dropped
+ops while it was set, and the controller cleared it from the side once the
+collar was idle.
+
+::
+
+   engine sends OPEN
+   mem_rst_ni asserts, collar and its queue cleared, window gone
+   engine, unaware, sends a test read of word 0
+   mem_rst_ni releases, controller sees test-idle and resynchronizes
+   collar issues the test read of word 0, which is in service
+
+A test write in its place corrupts live data. The stale return beats and
+credits of the aborted run cause the same kind of failure on the way back.
+The second rule (either reset clears queue and stages) fixed it.
+
+**Counterexample 3: abort during a soft repair.**
+
+::
+
+   OPEN, window passes its reads, FENCE beat and compares back
+   fail in row 0, spare-row update for row 0 requested
+   abort, engine sends CLOSE
+   CLOSE restores word 0 to the original row, word 0 in service
+   spare-row update for row 0 lands, row 0 now reads the empty spare row
+
+With the assertion on the update removed, the next functional read of word 0
+returns stale data. The third rule (abort waits for the update) fixed it.
+
+**Counterexample 4: a spare-row update lands after mem_rst_ni.**
+
+::
+
+   OPEN, window passes its reads, FENCE beat and compares back
+   fail in row 0, spare-row update for row 0 requested
+   mem_rst_ni asserts and releases, window dropped, repair cleared
+   spare-row update for row 0 lands on the cleared collar, row 0 in service
+
+In the model the boot load follows and overwrites the repair register before
+any functional access, so no read returned stale data. The update still
+remapped a row in service, which the protocol forbids, and a boot load
+served before it would leave that row remapped under traffic. The fourth rule (update only to a loaded collar) fixed
+it.
+
+While building the models we also checked that each property can fail. We
+took one rule out at a time and ran the model again. Each run failed as
+listed below. The first round of these runs found a gap in the models
+themselves: a functional write did not clear the freshness bit of save data
+in flight. We fixed that before the runs reported above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule taken out
+     - Model
+     - First failure
+   * - Functional access to a word waits for its save data (without it the
+       access goes to the macro, as if the word were redirected only when
+       its save data lands)
+     - both
+     - stale functional read
+   * - Test ops only in cycles with no functional request (DR-07), relaxed
+       to allow them beside a shadow access
+     - pipeline
+     - stale read after a restore that met a shadow write
+   * - Steal rule
+     - pipeline
+     - queued op waits past its bound
+   * - Slide or close only after the fence beat and all compares (DR-06)
+     - message
+     - spare-row update of a row in service
+
+Tests from the models
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Must be observed
+   * - ``infield_rst_during_save``
+     - In-field run under functional writes to every word of the first
+       window. rst_ni alone is asserted for one cycle at each offset from the
+       OPEN to four cycles after its last save read, with a functional
+       request in every cycle after the release.
+     - No restore write of a word issues before that word's save data has
+       landed. The collar reports test-idle only after every window word is
+       back in service, and every functional read matches the reference
+       model, including one in the first cycle after the reset ends.
+   * - ``infield_mem_rst_mid_window``
+     - In-field run with two request and two return stages, queue full and
+       reads in flight. mem_rst_ni alone is asserted for one cycle.
+       Functional writes and reads of the window words follow as soon as
+       ready rises, and then a new in-field run.
+     - No test op reaches the macro between the reset and the next run.
+       The controller counts no beat or credit of the aborted run, the run
+       ends aborted, the credit count equals the queue depth when the new
+       run starts, and the new run matches the model.
+   * - ``infield_abort_during_repair``
+     - Stuck-at fault in a row of the first window with soft repair enabled.
+       Abort at each cycle from the spare-row request to two cycles after
+       the update.
+     - CLOSE reaches the collar only after the repair register shows the row
+       remapped. Functional reads of the row return the last write both
+       before and after the close.
+   * - ``infield_mem_rst_during_repair``
+     - Same fault. mem_rst_ni alone is asserted during the repair chain's
+       shift, and again in the update cycle.
+     - The reset collar never takes the soft update. After the boot load its
+       repair register equals the fuse image, ready rises within the reload
+       bound, and reads after writes are correct.
+
 Test plan
 ---------
 

@@ -11,7 +11,6 @@ package ol_pkg;
   localparam int unsigned MIN_DATA_W = 8;
   localparam int unsigned MAX_ROW_W = MAX_ADDR_W - 1;
   localparam int unsigned IO_IDX_W = 6;
-  localparam int unsigned MAX_STAGES = 2;
 
   // Engine limits
   localparam int unsigned NUM_ELEMS = 16;
@@ -65,18 +64,6 @@ package ol_pkg;
     logic [1:0] req_stages;
     logic [1:0] rsp_stages;
   } geom_t;
-
-  function automatic geom_t ol_geom(input int unsigned words_log2, input int unsigned width,
-                                    input int unsigned col_bits, input int unsigned req_stages,
-                                    input int unsigned rsp_stages);
-    geom_t geom;
-    geom.addr_bits = 4'(words_log2);
-    geom.data_width = 7'(width);
-    geom.col_bits = 2'(col_bits);
-    geom.req_stages = 2'(req_stages);
-    geom.rsp_stages = 2'(rsp_stages);
-    return geom;
-  endfunction
 
   // Sixteen memories of mixed geometry, the default build
   localparam geom_t [MAX_MEMS-1:0] GEOM_MIXED = '{
