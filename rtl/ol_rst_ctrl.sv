@@ -1,10 +1,111 @@
+// Reset sequencing and isolation for the controller and the collars.
+// A reset request on one side alone is synchronized, raises that side's isolation and asserts its
+// internal reset one cycle later, so a flop across the boundary never sees an asynchronous reset
+// edge. The release is synchronous and the isolation drops one cycle after it. With both inputs
+// low together (power-up) everything asserts at once, because the clock may not run yet.
+
+`include "ol_assert.svh"
+
 module ol_rst_ctrl (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic mem_rst_ni,
-  output logic ctrl_rst_no,
-  output logic mem_rst_no,
-  output logic ctrl_iso_o,
-  output logic mem_iso_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic mem_rst_ni,
+    output logic ctrl_rst_no,
+    output logic mem_rst_no,
+    output logic ctrl_iso_o,
+    output logic mem_iso_o
 );
+
+  localparam int unsigned CTRL = 0;
+  localparam int unsigned MEM = 1;
+  localparam int unsigned SIDES = 2;
+
+  // Power-up: both inputs low
+  logic por_n;
+
+  assign por_n = rst_ni | mem_rst_ni;
+
+  // Reset requests
+  logic [SIDES-1:0] request;
+  logic [SIDES-1:0] request_sync;
+
+  assign request[CTRL] = ~rst_ni;
+  assign request[MEM]  = ~mem_rst_ni;
+
+  ol_sync #(
+      .WIDTH      (SIDES),
+      .RESET_VALUE({SIDES{1'b1}})
+  ) u_request_sync (
+      .clk_i (clk_i),
+      .rst_ni(por_n),
+      .data_i(request),
+      .data_o(request_sync)
+  );
+
+  // Sequencers
+  // The outputs come straight from flops so that no decode glitch reaches a reset net.
+  logic [SIDES-1:0] iso_q;
+  logic [SIDES-1:0] rst_n_q;
+  logic [SIDES-1:0] entering_q;
+
+  for (genvar side = 0; side < SIDES; side++) begin : g_side
+    always_ff @(posedge clk_i or negedge por_n) begin
+      if (!por_n) begin
+        iso_q[side] <= 1'b1;
+        rst_n_q[side] <= 1'b0;
+        entering_q[side] <= 1'b0;
+      end else if (!iso_q[side]) begin
+        // running
+        if (request_sync[side]) begin
+          iso_q[side] <= 1'b1;
+          entering_q[side] <= 1'b1;
+        end
+      end else if (entering_q[side]) begin
+        // isolated, reset follows even if the request has gone again
+        rst_n_q[side] <= 1'b0;
+        entering_q[side] <= 1'b0;
+      end else if (!rst_n_q[side]) begin
+        // in reset
+        if (!request_sync[side]) begin
+          rst_n_q[side] <= 1'b1;
+        end
+      end else if (request_sync[side]) begin
+        // released, still isolated
+        rst_n_q[side] <= 1'b0;
+      end else begin
+        iso_q[side] <= 1'b0;
+      end
+    end
+  end
+
+  assign ctrl_rst_no = rst_n_q[CTRL];
+  assign ctrl_iso_o  = iso_q[CTRL];
+  assign mem_rst_no  = rst_n_q[MEM];
+  assign mem_iso_o   = iso_q[MEM];
+
+  // Ordering checks
+`ifndef SYNTHESIS
+  // High at the first clock edge after a power-up reset, which may assert between two edges
+  logic powerup_q;
+
+  always_ff @(posedge clk_i or negedge por_n) begin
+    if (!por_n) begin
+      powerup_q <= 1'b1;
+    end else begin
+      powerup_q <= 1'b0;
+    end
+  end
+
+  `OL_ASSERT(a_ctrl_iso_first, $fell(ctrl_rst_no) |-> $past(ctrl_iso_o) || powerup_q, clk_i, por_n)
+  `OL_ASSERT(a_mem_iso_first, $fell(mem_rst_no) |-> $past(mem_iso_o) || powerup_q, clk_i, por_n)
+  `OL_ASSERT(a_ctrl_iso_in_reset, !ctrl_rst_no |-> ctrl_iso_o, clk_i, por_n)
+  `OL_ASSERT(a_mem_iso_in_reset, !mem_rst_no |-> mem_iso_o, clk_i, por_n)
+  `OL_ASSERT(a_ctrl_iso_last, $fell(ctrl_iso_o) |-> ctrl_rst_no && $past(ctrl_rst_no), clk_i, por_n)
+  `OL_ASSERT(a_mem_iso_last, $fell(mem_iso_o) |-> mem_rst_no && $past(mem_rst_no), clk_i, por_n)
+  `OL_ASSERT(a_entering_isolated, (entering_q & ~iso_q) == '0, clk_i, por_n)
+  `OL_COVER(c_ctrl_alone, $fell(ctrl_rst_no) && mem_rst_no, clk_i, por_n)
+  `OL_COVER(c_mem_alone, $fell(mem_rst_no) && ctrl_rst_no, clk_i, por_n)
+  `OL_COVER(c_back_into_reset, $fell(ctrl_rst_no) && $past(ctrl_iso_o, 2), clk_i, por_n)
+`endif
+
 endmodule
