@@ -186,10 +186,17 @@ A boot run cut short by ``rst_ni`` is therefore simply run again. With a fuse bo
 acknowledges every request within 16 cycles, ``func_ready_o`` of every collar is high within
 2,048 cycles after the later of the two releases.
 
-No port accepts a transfer while the logic behind it is in reset. ``pready_o`` is low while the
-controller is in reset and rises within 4 cycles after ``rst_ni`` is released. A TAP access
-started while the controller is in reset does nothing and reports not-ready with the reset flag.
-A collar in reset drives ``func_ready_o`` low.
+Inside the block a core reset input asserting alone first raises an isolation level between the
+controller and the collars, and the internal reset follows it. The internal reset asserts at the
+fourth rising edge of ``clk_i`` after the input falls and is released at the third edge after
+the input rises. When ``rst_ni`` and ``mem_rst_ni`` are low together, as at power-up, both
+internal resets assert at once.
+
+No port accepts a transfer while the logic behind it is in reset. ``pready_o`` is low from the
+moment ``rst_ni`` falls until the controller is out of reset, and rises within 4 cycles after
+``rst_ni`` is released. ``func_ready_o`` is low from the moment ``mem_rst_ni`` falls, and stays
+low until the collar's repair has been reloaded. A TAP access started while the controller is in
+reset does nothing and reports not-ready with the reset flag.
 
 Functional port
 ---------------
