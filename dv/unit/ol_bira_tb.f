@@ -1,0 +1,1 @@
+ol_bira_tb.sv
