@@ -107,9 +107,17 @@ with the word that ``ol_test_data`` gives for the op's physical address and prod
 the signature instead. ``idle_o`` is high when no expectation is queued and no compare is in the pipeline, so every
 fail has reached ``ol_diag`` once it is seen.
 
-``ol_diag`` keeps a first-fail record per memory and the first failing memory, both cleared at
-``run_start_i`` for the memories in ``run_mask_i``. With ``log_en_i`` it pushes one fail FIFO
-entry per failing compare, and the FIFO is emptied at the start of a logging run. ``read_retire_o`` pulses for every compared read of the run.
+``ol_diag`` keeps a first-fail record per memory, cleared at ``run_start_i`` (every batch) for
+the memories in ``run_mask_i``, and the first failing memory of the run, cleared at
+``run_begin_i`` (the first batch only). With ``log_en_i`` it pushes one fail FIFO entry per
+failing compare. The scheduler empties the FIFO with ``fifo_clear_i`` at the start of a
+production run with fail logging, so entries of earlier batches wait for software.
+
+``ol_retain`` drives the engine's ``pause_i`` during the retention pass. It raises the pause in
+the cycle the engine enters element 1 or 3 of that program, holds it until every credit is home
+and then for ``RET_DELAY`` more cycles. With the retention option the scheduler starts the
+retention pass on the same batch after the selected algorithm, without a new ``run_start_o``, so
+the records and the signature cover both passes. ``read_retire_o`` pulses for every compared read of the run.
 
 Repair chain
 ------------

@@ -440,10 +440,14 @@ Response analysis and diagnosis
 Each returning word is compared bit by bit with the expected word, and the fail mask is their
 XOR within the word width. The first failing compare of each memory in a run is kept as its
 first-fail record: physical address, expected word, actual word, element and step. The first
-failing memory of the run is kept too, the lowest index winning a tie.
+failing memory of the run, over all its batches, is kept too, the lowest index winning a tie.
+With the retention option the records and the signature cover both the selected algorithm and
+the retention pass of each batch. Fails of the retention pass report the retention program's
+own element numbers (1 for its r0 element, 3 for its r1 element).
 
 With fail logging on, every failing compare also enters the fail FIFO (16 entries): memory,
-physical address, element, step and fail mask. Software pops it through ``FIFO_POP``. The engine
+physical address, element, step and fail mask. The FIFO is emptied when a production run with
+fail logging starts, and keeps its entries across the run's batches. Software pops it through ``FIFO_POP``. The engine
 issues a read only while the FIFO's free entries exceed the reads in flight, so no fail is ever
 lost. When the FIFO fills, the engine stops and resumes at exactly the operation it stopped at
 once software pops, also when the FIFO fills on the last address of an element.

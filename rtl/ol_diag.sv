@@ -16,6 +16,8 @@ module ol_diag
     input  logic                         rst_ni,
     input  logic                         resync_i,
     input  logic                         run_start_i,
+    input  logic                         run_begin_i,
+    input  logic                         fifo_clear_i,
     input  logic        [  MAX_MEMS-1:0] run_mask_i,
     input  logic                         log_en_i,
     input  cmp_t        [  MAX_MEMS-1:0] cmp_i,
@@ -91,7 +93,7 @@ module ol_diag
     if (!rst_ni) begin
       first_mem_valid_q <= 1'b0;
       first_mem_q <= '0;
-    end else if (run_start_i) begin
+    end else if (run_begin_i) begin
       first_mem_valid_q <= 1'b0;
       first_mem_q <= '0;
     end else if (!first_mem_valid_q && |cmp_fail) begin
@@ -131,7 +133,7 @@ module ol_diag
   logic                         push;
   logic                         pop;
 
-  assign fifo_clear = run_start_i && log_en_i;
+  assign fifo_clear = fifo_clear_i;
   assign fifo_empty = (count_q == '0);
   assign fifo_full = (count_q == FIFO_CNT_W'(FIFO_DEPTH));
   assign push = log_en_i && |cmp_fail && !fifo_full && !fifo_clear;

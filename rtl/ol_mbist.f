@@ -13,6 +13,8 @@ ol_sched.sv
 ol_march.sv
 ol_resp.sv
 ol_diag.sv
+ol_bira.sv
 ol_repair.sv
 ol_collar.sv
+ol_retain.sv
 ol_mbist.sv

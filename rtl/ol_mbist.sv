@@ -143,6 +143,12 @@ module ol_mbist
   logic                                fail_event;
   logic                                repair_event;
 
+  // The ports stop accepting transfers as soon as their reset input asserts, while the
+  // internal resets follow the isolation step a few cycles later.
+  logic apb_pready;
+
+  assign pready_o = apb_pready & rst_ni;
+
   ol_apb u_apb (
     .clk_i              (clk_i),
     .rst_ni             (ctrl_rst_n),
@@ -153,7 +159,7 @@ module ol_mbist
     .pwdata_i           (pwdata_i),
     .pstrb_i            (pstrb_i),
     .pprot_i            (pprot_i),
-    .pready_o           (pready_o),
+    .pready_o           (apb_pready),
     .prdata_o           (prdata_o),
     .pslverr_o          (pslverr_o),
     .tap_req_i          (tap_req),
@@ -215,6 +221,8 @@ module ol_mbist
   logic [MAX_MEMS-1:0]         resp_idle;
   logic [MAX_MEMS-1:0]         inflight;
   logic                        run_start;
+  logic                        run_begin;
+  logic                        fifo_clear;
   logic [MAX_MEMS-1:0]         run_mask;
   logic                        boot_req;
   logic                        boot_busy;
@@ -244,6 +252,8 @@ module ol_mbist
     .collar_stat_i        (collar_stat),
     .resync_o             (resync),
     .run_start_o          (run_start),
+    .run_begin_o          (run_begin),
+    .fifo_clear_o         (fifo_clear),
     .run_mask_o           (run_mask),
     .march_start_o        (march_start),
     .march_run_o          (march_run),
@@ -270,6 +280,8 @@ module ol_mbist
   test_op_t            op_issue;
   logic [MAX_MEMS-1:0] credit;
   logic                read_retire;
+  logic                march_pause;
+  logic [ELEM_W-1:0]   march_element;
 
   ol_march #(
     .NUM_MEMS (NUM_MEMS)
@@ -280,7 +292,7 @@ module ol_mbist
     .run_i           (march_run),
     .abort_i         (march_abort),
     .hold_i          (march_hold),
-    .pause_i         (1'b0),
+    .pause_i         (march_pause),
     .resync_i        (resync),
     .mask_we_i       (march_mask_we),
     .mask_i          (march_mask),
@@ -301,7 +313,22 @@ module ol_mbist
     .at_boundary_o   (march_at_boundary),
     .credits_home_o  (march_credits_home),
     .inflight_o      (inflight),
-    .element_o       ()
+    .element_o       (march_element)
+  );
+
+  // Retention pauses
+  ol_retain u_retain (
+    .clk_i          (clk_i),
+    .rst_ni         (ctrl_rst_n),
+    .alg_i          (march_run.alg),
+    .delay_i        (cfg.retention_delay),
+    .abort_i        (march_abort),
+    .busy_i         (march_busy),
+    .element_i      (march_element),
+    .credits_home_i (march_credits_home),
+    .op_valid_i     (op_issue.valid),
+    .op_element_i   (op_issue.element),
+    .pause_o        (march_pause)
   );
 
   // Per-memory path: request stages, collar, return stages, comparator
@@ -321,6 +348,7 @@ module ol_mbist
       collar_ctrl_t ctrl_isolated;
       collar_stat_t stat_collar;
       chain_ctrl_t  chain_isolated;
+      logic         collar_ready;
 
       ol_stage #(
         .WIDTH  ($bits(test_op_t)),
@@ -355,7 +383,7 @@ module ol_mbist
         .func_addr_i    (func_addr_i[mem]),
         .func_wdata_i   (func_wdata_i[mem]),
         .func_bmask_i   (func_bmask_i[mem]),
-        .func_ready_o   (func_ready_o[mem]),
+        .func_ready_o   (collar_ready),
         .func_rvalid_o  (func_rvalid_o[mem]),
         .func_err_o     (func_err_o[mem]),
         .func_rdata_o   (func_rdata_o[mem]),
@@ -376,6 +404,8 @@ module ol_mbist
         .chain_data_o   (chain_link[mem+1]),
         .chain_update_i (chain_update[mem] & ~ctrl_iso)
       );
+
+      assign func_ready_o[mem] = collar_ready & mem_rst_ni;
 
       // Isolation toward the controller
       always_comb begin
@@ -441,6 +471,8 @@ module ol_mbist
     .rst_ni            (ctrl_rst_n),
     .resync_i          (resync),
     .run_start_i       (run_start),
+    .run_begin_i       (run_begin),
+    .fifo_clear_i      (fifo_clear),
     .run_mask_i        (run_mask),
     .log_en_i          (march_run.log),
     .cmp_i             (cmp),

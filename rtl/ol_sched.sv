@@ -1,9 +1,10 @@
 // Scheduler: keeps the run requests, picks boot, production or in-field in that order, and steps
 // a production run through its batches. A batch is the group's untested memories in index order
 // within the power budget. We claim their collars, start the March engine once all are owned, and
-// turn the compare results into verdicts when the engine and the comparators are done. Power
-// commits are taken at element boundaries, and after either core reset nothing starts until the
-// collars have resynchronized and report idle.
+// turn the compare results into verdicts when the engine and the comparators are done. With the
+// retention option the engine then runs the retention pass on the same batch before we take the
+// verdicts. Power commits are taken at element boundaries, and after either core reset nothing
+// starts until the collars have resynchronized and report idle.
 
 `include "ol_assert.svh"
 
@@ -39,6 +40,8 @@ module ol_sched
 
     // Engine
     output logic                       run_start_o,
+    output logic                       run_begin_o,
+    output logic                       fifo_clear_o,
     output logic        [MAX_MEMS-1:0] run_mask_o,
     output logic                       march_start_o,
     output march_run_t                 march_run_o,
@@ -84,6 +87,7 @@ module ol_sched
     ST_APPLY,
     ST_RECALC,
     ST_DRAIN,
+    ST_RETAIN,
     ST_VERDICT
   } state_e;
 
@@ -134,6 +138,7 @@ module ol_sched
   logic abort_req_d, abort_req_q;
   logic aborting_d, aborting_q;
   logic march_ended_d, march_ended_q;
+  logic retention_pass_d, retention_pass_q;
   logic [DELAY_W-1:0] delay_d, delay_q;
   logic [MAX_MEMS-1:0] todo_d, todo_q;
   logic [MAX_MEMS-1:0] batch_d, batch_q;
@@ -234,8 +239,13 @@ module ol_sched
 
   // Run control
   logic abort_now;
+  logic retention_due;
 
   assign abort_now = abort_i || abort_req_q;
+
+  // A selected retention pass is not run a second time
+  assign retention_due = run_opt_q.retention && !retention_pass_q && !aborting_q && !abort_now &&
+      batch_q != '0 && march_run_q.alg != ALG_RETENTION;
 
   always_comb begin
     state_d = state_q;
@@ -249,6 +259,7 @@ module ol_sched
     abort_req_d = abort_req_q;
     aborting_d = aborting_q;
     march_ended_d = march_ended_q | march_done_i;
+    retention_pass_d = retention_pass_q;
     delay_d = '0;
     todo_d = todo_q;
     batch_d = batch_q;
@@ -377,6 +388,7 @@ module ol_sched
           march_run_d.log = run_opt_q.log;
           march_mask_d = batch_q;
           march_ended_d = 1'b0;
+          retention_pass_d = 1'b0;
           state_d = ST_MARCH;
         end
       end
@@ -441,8 +453,26 @@ module ol_sched
         if (march_ended_q && batch_idle == '1) begin
           delay_d = delay_q + 1'b1;
           if (delay_q == DELAY_W'(VERDICT_DELAY - 1)) begin
-            state_d = ST_VERDICT;
+            state_d = retention_due ? ST_RETAIN : ST_VERDICT;
           end
+        end
+      end
+
+      // Retention pass on the same batch and claim. The engine clears its count of compared
+      // reads in flight at every start, so we come here only once the comparators are idle.
+      ST_RETAIN: begin
+        if (abort_now) begin
+          aborting_d = 1'b1;
+          state_d = ST_VERDICT;
+        end else begin
+          march_start_d = 1'b1;
+          march_run_d.mask = batch_q;
+          march_run_d.last_index = last_index(batch_q);
+          march_run_d.alg = ALG_RETENTION;
+          march_mask_d = batch_q;
+          march_ended_d = 1'b0;
+          retention_pass_d = 1'b1;
+          state_d = ST_MARCH;
         end
       end
 
@@ -462,6 +492,7 @@ module ol_sched
         finish_d = batch_q;
         batch_d = '0;
         run_mask_d = '0;
+        retention_pass_d = 1'b0;
         state_d = aborting_q ? ST_IDLE : ST_FORM;
       end
 
@@ -496,6 +527,7 @@ module ol_sched
       bypass_d = '0;
       abort_req_d = 1'b0;
       aborting_d = 1'b0;
+      retention_pass_d = 1'b0;
     end
   end
 
@@ -536,6 +568,7 @@ module ol_sched
       abort_req_q <= 1'b0;
       aborting_q <= 1'b0;
       march_ended_q <= 1'b0;
+      retention_pass_q <= 1'b0;
       delay_q <= '0;
       todo_q <= '0;
       batch_q <= '0;
@@ -567,6 +600,7 @@ module ol_sched
       abort_req_q <= abort_req_d;
       aborting_q <= aborting_d;
       march_ended_q <= march_ended_d;
+      retention_pass_q <= retention_pass_d;
       delay_q <= delay_d;
       todo_q <= todo_d;
       batch_q <= batch_d;
@@ -626,7 +660,13 @@ module ol_sched
   assign mem_state_o = mem_state_q;
   assign func_refused_o = refused;
   assign boot_req_o = state_q == ST_BOOT;
-  assign run_start_o = march_start_q;
+  // The retention pass is no new run start, so the first-fail records, the signatures and the
+  // fail FIFO carry over from the batch's first pass.
+  assign run_start_o = march_start_q && !retention_pass_q;
+
+  // Run-wide records clear once per run, not per batch
+  assign run_begin_o = state_q == ST_START;
+  assign fifo_clear_o = (state_q == ST_START) && run_opt_q.log;
   assign run_mask_o = run_mask_q;
   assign march_start_o = march_start_q;
   assign march_run_o = march_run_q;
@@ -697,7 +737,14 @@ module ol_sched
   `OL_ASSERT_KNOWN(a_known_ctrl, collar_ctrl_o, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_march, {march_start_o, march_abort_o, march_hold_o, march_mask_we_o},
                    clk_i, rst_ni)
+  `OL_ASSERT(a_retention_opt, retention_pass_q |-> run_opt_q.retention, clk_i, rst_ni)
+  `OL_ASSERT(a_retention_alg,
+             march_start_o && retention_pass_q |-> march_run_o.alg == ALG_RETENTION, clk_i, rst_ni)
+  `OL_ASSERT(a_retention_batch,
+             march_start_o && retention_pass_q |-> march_run_o.mask == batch_q && !run_start_o,
+             clk_i, rst_ni)
   `OL_COVER(c_power_recalc, state_q == ST_RECALC && fit != batch_q, clk_i, rst_ni)
   `OL_COVER(c_abort_march, march_abort_o, clk_i, rst_ni)
+  `OL_COVER(c_retention_pass, march_start_o && retention_pass_q, clk_i, rst_ni)
 
 endmodule
