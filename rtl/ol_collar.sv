@@ -1,44 +1,399 @@
+// Memory collar: owns the single port of one SRAM macro and holds its repair register.
+// In service the functional port passes straight through to the macro. Once claimed, functional
+// requests are refused with an error and test ops from the in-order queue take the port, one per
+// cycle, with reads returned on the next cycle straight from the macro output.
+
+`include "ol_assert.svh"
+
 module ol_collar
   import ol_pkg::*;
 #(
-  parameter int unsigned MEM_INDEX = 0,
-  parameter geom_t GEOM = GEOM_MIXED[0]
+    parameter int unsigned MEM_INDEX = 0,
+    parameter geom_t GEOM = GEOM_MIXED[0]
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  ctrl_reset_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ctrl_reset_i,
+
+    // Functional port
+    input  logic                  func_req_i,
+    input  logic                  func_we_i,
+    input  logic [MAX_ADDR_W-1:0] func_addr_i,
+    input  logic [MAX_DATA_W-1:0] func_wdata_i,
+    input  logic [MAX_DATA_W-1:0] func_bmask_i,
+    output logic                  func_ready_o,
+    output logic                  func_rvalid_o,
+    output logic                  func_err_o,
+    output logic [MAX_DATA_W-1:0] func_rdata_o,
+
+    // Macro port
+    output logic                     mem_men_o,
+    output logic                     mem_wen_o,
+    output logic                     mem_ren_o,
+    output logic    [MAX_ADDR_W-1:0] mem_addr_o,
+    output logic    [MAX_DATA_W-1:0] mem_din_o,
+    output logic    [MAX_DATA_W-1:0] mem_bm_o,
+    input  logic    [MAX_DATA_W-1:0] mem_dout_i,
+    output repair_t                  mem_repair_o,
+
+    // Test side
+    input  test_op_t     op_i,
+    output collar_ret_t  ret_o,
+    input  collar_ctrl_t ctrl_i,
+    output collar_stat_t stat_o,
+
+    // Repair chain
+    input  chain_ctrl_t chain_i,
+    input  logic        chain_data_i,
+    output logic        chain_data_o,
+    input  logic        chain_update_i
+);
+
+  // Geometry
+  localparam int unsigned ADDR_W = int'(GEOM.addr_bits);
+  localparam int unsigned DATA_W = int'(GEOM.data_width);
+  localparam int unsigned COL_W = int'(GEOM.col_bits);
+  localparam logic [MAX_ADDR_W-1:0] ADDR_MASK = {MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - ADDR_W);
+  localparam logic [MAX_DATA_W-1:0] DATA_MASK = {MAX_DATA_W{1'b1}} >> (MAX_DATA_W - DATA_W);
+  localparam int unsigned ROW_W = ADDR_W - COL_W;
+  localparam logic [MAX_ROW_W-1:0] ROW_MASK = {MAX_ROW_W{1'b1}} >> (MAX_ROW_W - ROW_W);
+
+  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] QUEUE_FULL = COUNT_W'(QUEUE_DEPTH);
+
+  // The physical address is mapped on entry to keep the head-to-macro path short.
+  typedef struct packed {
+    op_kind_e              kind;
+    logic                  in_range;
+    logic [MAX_ADDR_W-1:0] addr;
+    bg_e                   background;
+    logic                  polarity;
+  } queue_entry_t;
+
+  function automatic logic is_window_cmd(input op_kind_e kind);
+    return kind inside {OP_WIN_OPEN, OP_WIN_SLIDE, OP_WIN_CLOSE};
+  endfunction
+
+  function automatic logic is_indexed(input op_kind_e kind);
+    return kind inside {OP_WRITE, OP_READ, OP_READ_RAW};
+  endfunction
+
+  // Mode and ownership
+  collar_mode_e                    mode_d;
+  collar_mode_e                    mode_q;
+  logic                            owned_d;
+  logic                            owned_q;
+  logic                            window_open;
+
+  // Functional side
+  logic                            func_xfer;
+  logic                            func_access;
+  logic                            func_refuse;
+  logic                            rsp_data_q;
+  logic                            rsp_err_q;
+  logic                            rsp_err_read_q;
+
+  // Test queue
+  queue_entry_t [ QUEUE_DEPTH-1:0] queue_q;
+  queue_entry_t                    head;
+  queue_entry_t                    entry_in;
+  logic         [       PTR_W-1:0] wr_ptr_q;
+  logic         [       PTR_W-1:0] rd_ptr_q;
+  logic         [     COUNT_W-1:0] count_q;
+  logic                            flush;
+  logic                            enqueue;
+  logic                            head_valid;
+  logic                            test_slot;
+  logic                            dequeue;
+  logic                            test_access;
+  logic                            test_write;
+  logic         [  MAX_DATA_W-1:0] test_wdata;
+  logic                            beat_read_q;
+  logic                            beat_fence_q;
+
+  // Repair
+  repair_t                         repair_q;
+  logic         [REPAIR_SEG_W-1:0] segment_q;
+  logic                            repair_loaded_q;
+
+  // Mode
+  always_comb begin
+    mode_d = mode_q;
+    unique case (mode_q)
+      CM_SERVICE: begin
+        if (ctrl_i.claim) begin
+          mode_d = CM_CLAIMED;
+        end
+      end
+      CM_CLAIMED: begin
+        if (ctrl_i.finish) begin
+          mode_d = CM_DIRTY;
+        end
+      end
+      CM_DIRTY: begin
+        if (ctrl_i.claim) begin
+          mode_d = CM_CLAIMED;
+        end else if (ctrl_i.release_svc) begin
+          mode_d = CM_SERVICE;
+        end
+      end
+      default: mode_d = CM_SERVICE;
+    endcase
+  end
+
+  // A functional read accepted in the claim cycle still returns its data from the macro in the
+  // next cycle, so ownership waits for the cycle after that data.
+  assign owned_d = (mode_d == CM_CLAIMED) & ~(func_access & ~func_we_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q  <= CM_SERVICE;
+      owned_q <= 1'b0;
+    end else begin
+      mode_q  <= mode_d;
+      owned_q <= owned_d;
+    end
+  end
+
+  // Window logic is not built yet, so no window is ever open.
+  assign window_open = 1'b0;
 
   // Functional port
-  input  logic                  func_req_i,
-  input  logic                  func_we_i,
-  input  logic [MAX_ADDR_W-1:0] func_addr_i,
-  input  logic [MAX_DATA_W-1:0] func_wdata_i,
-  input  logic [MAX_DATA_W-1:0] func_bmask_i,
-  output logic                  func_ready_o,
-  output logic                  func_rvalid_o,
-  output logic                  func_err_o,
-  output logic [MAX_DATA_W-1:0] func_rdata_o,
+  assign func_ready_o = repair_loaded_q;
+  assign func_xfer = func_req_i & func_ready_o;
+
+  always_comb begin
+    func_access = 1'b0;
+    func_refuse = 1'b0;
+    unique case (mode_q)
+      CM_SERVICE: func_access = func_xfer;
+      CM_DIRTY: begin
+        func_access = func_xfer & func_we_i;
+        func_refuse = func_xfer & ~func_we_i;
+      end
+      default: func_refuse = func_xfer;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_data_q     <= 1'b0;
+      rsp_err_q      <= 1'b0;
+      rsp_err_read_q <= 1'b0;
+    end else begin
+      rsp_data_q     <= func_access & ~func_we_i;
+      rsp_err_q      <= func_refuse;
+      rsp_err_read_q <= func_refuse & ~func_we_i;
+    end
+  end
+
+  assign func_rvalid_o = rsp_data_q | rsp_err_read_q;
+  assign func_err_o = rsp_err_q;
+  assign func_rdata_o = rsp_data_q ? (mem_dout_i & DATA_MASK) : '0;
+
+  // Queue entry
+  always_comb begin
+    entry_in.kind = op_i.kind;
+    entry_in.in_range = ~|(op_i.index & ~ADDR_MASK);
+    entry_in.addr = ol_map_addr(op_i.index, op_i.addr_mode, ADDR_W, COL_W);
+    entry_in.background = op_i.background;
+    entry_in.polarity = op_i.polarity;
+  end
+
+  // Queue control
+  assign flush = ctrl_reset_i | ctrl_i.resync;
+  assign enqueue = op_i.valid & op_i.mask[MEM_INDEX] & ~flush;
+  assign head_valid = (count_q != '0);
+  assign head = queue_q[rd_ptr_q];
+
+  // Test ops take the port only when it is ours, and in service only in a cycle with no
+  // functional request, so the port choice never waits on the test side. A fence needs no
+  // macro access and may leave beside a functional request. Window commands pass in service
+  // because they will issue the save and restore accesses.
+  always_comb begin
+    test_slot = 1'b0;
+    if (!flush) begin
+      if (owned_q) begin
+        test_slot = 1'b1;
+      end else if (mode_q == CM_SERVICE) begin
+        if (head.kind == OP_FENCE) begin
+          test_slot = window_open;
+        end else if (!func_req_i) begin
+          test_slot = window_open | is_window_cmd(head.kind);
+        end
+      end
+    end
+  end
+
+  assign dequeue = head_valid & test_slot;
+  assign test_access = dequeue & is_indexed(head.kind) & head.in_range;
+  assign test_write = (head.kind == OP_WRITE);
+  assign test_wdata = ol_test_data(head.background, head.polarity, head.addr, COL_W, DATA_W);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q  <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (enqueue) begin
+        queue_q[wr_ptr_q] <= entry_in;
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (dequeue) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + COUNT_W'(enqueue) - COUNT_W'(dequeue);
+    end
+  end
+
+  // Return beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_read_q  <= 1'b0;
+      beat_fence_q <= 1'b0;
+    end else begin
+      beat_read_q  <= test_access & ~test_write;
+      beat_fence_q <= dequeue & (head.kind == OP_FENCE);
+    end
+  end
+
+  always_comb begin
+    ret_o = '0;
+    if (!flush) begin
+      ret_o.credit = dequeue;
+      ret_o.valid  = beat_read_q | beat_fence_q;
+      ret_o.fence  = beat_fence_q;
+      if (beat_read_q) begin
+        ret_o.data = mem_dout_i & DATA_MASK;
+      end
+    end
+  end
 
   // Macro port
-  output logic                  mem_men_o,
-  output logic                  mem_wen_o,
-  output logic                  mem_ren_o,
-  output logic [MAX_ADDR_W-1:0] mem_addr_o,
-  output logic [MAX_DATA_W-1:0] mem_din_o,
-  output logic [MAX_DATA_W-1:0] mem_bm_o,
-  input  logic [MAX_DATA_W-1:0] mem_dout_i,
-  output repair_t               mem_repair_o,
+  always_comb begin
+    mem_men_o  = 1'b0;
+    mem_wen_o  = 1'b0;
+    mem_ren_o  = 1'b0;
+    mem_addr_o = '0;
+    mem_din_o  = '0;
+    mem_bm_o   = '0;
+    if (func_access) begin
+      mem_men_o  = 1'b1;
+      mem_wen_o  = func_we_i;
+      mem_ren_o  = ~func_we_i;
+      mem_addr_o = func_addr_i & ADDR_MASK;
+      if (func_we_i) begin
+        mem_din_o = func_wdata_i & DATA_MASK;
+        mem_bm_o  = func_bmask_i & DATA_MASK;
+      end
+    end else if (test_access) begin
+      mem_men_o  = 1'b1;
+      mem_wen_o  = test_write;
+      mem_ren_o  = ~test_write;
+      mem_addr_o = head.addr;
+      if (test_write) begin
+        mem_din_o = test_wdata;
+        mem_bm_o  = DATA_MASK;
+      end
+    end
+  end
 
-  // Test side
-  input  test_op_t              op_i,
-  output collar_ret_t           ret_o,
-  input  collar_ctrl_t          ctrl_i,
-  output collar_stat_t          stat_o,
+  // Repair register and chain segment
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_q <= '0;
+    end else if (chain_i.capture) begin
+      segment_q <= repair_q;
+    end else if (chain_i.shift) begin
+      segment_q <= {chain_data_i, segment_q[REPAIR_SEG_W-1:1]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_q        <= '0;
+      repair_loaded_q <= 1'b0;
+    end else if (chain_update_i) begin
+      repair_q        <= segment_q;
+      repair_loaded_q <= 1'b1;
+    end
+  end
+
+  assign chain_data_o = segment_q[0];
+
+  // Row bits above this macro's row field are driven to zero
+  always_comb begin
+    mem_repair_o = repair_q;
+    mem_repair_o.row0 = repair_q.row0 & ROW_MASK;
+    mem_repair_o.row1 = repair_q.row1 & ROW_MASK;
+    if (ctrl_i.repair_bypass) begin
+      mem_repair_o = '0;
+    end
+  end
+
+  // Status
+  always_comb begin
+    stat_o = '0;
+    stat_o.mode = mode_q;
+    stat_o.owned = owned_q;
+    stat_o.test_idle = ~head_valid & ~beat_read_q & ~beat_fence_q;
+    stat_o.window_open = window_open;
+    stat_o.repair_loaded = repair_loaded_q;
+    stat_o.refused = rsp_err_q;
+  end
+
+  // Assertion helpers
+  logic [COUNT_W-1:0] count_by_credit;
+  logic               issue_with_beat;
+  assign count_by_credit = count_q + COUNT_W'(enqueue) - COUNT_W'(ret_o.credit);
+  assign issue_with_beat = dequeue & (head.kind inside {OP_READ, OP_READ_RAW, OP_FENCE});
+
+  logic unused_inputs;
+  assign unused_inputs = ^{op_i.element, op_i.step, chain_i.data};
+
+  // Ownership
+  `OL_ASSERT(a_port_exclusive, !(func_access && test_access), clk_i, rst_ni)
+  `OL_ASSERT(a_test_owned, test_access |-> owned_q && mode_q == CM_CLAIMED, clk_i, rst_ni)
+  `OL_ASSERT(a_owned_claimed, owned_q |-> mode_q == CM_CLAIMED, clk_i, rst_ni)
+
+  // Window commands are dropped with their credit until the window logic exists.
+  `OL_ASSERT(a_window_unsupported, !(enqueue && is_window_cmd(op_i.kind)), clk_i, rst_ni)
+
+  // Queue and credits
+  `OL_ASSERT(a_queue_overflow, enqueue |-> count_q < QUEUE_FULL || dequeue, clk_i, rst_ni)
+  `OL_ASSERT(a_queue_count, count_q <= QUEUE_FULL, clk_i, rst_ni)
+  `OL_ASSERT(a_credit_per_dequeue, !flush |=> count_q == $past(count_by_credit), clk_i, rst_ni)
+  `OL_ASSERT(a_credit_from_queue, ret_o.credit |-> head_valid && !flush, clk_i, rst_ni)
+  `OL_ASSERT(a_flush_silent, flush |-> !ret_o.credit && !ret_o.valid, clk_i, rst_ni)
+  `OL_ASSERT(a_beat_single, !(beat_read_q && beat_fence_q), clk_i, rst_ni)
+  `OL_ASSERT(a_beat_after_issue, ret_o.valid |-> $past(issue_with_beat), clk_i, rst_ni)
+
+  // Functional handshake
+  `OL_ASSERT(a_ready_needs_repair, !repair_loaded_q |-> !func_ready_o, clk_i, rst_ni)
+  `OL_ASSERT(a_read_answered, func_xfer && !func_we_i |=> func_rvalid_o, clk_i, rst_ni)
+  `OL_ASSERT(a_rvalid_after_read, func_rvalid_o |-> $past(func_xfer && !func_we_i), clk_i, rst_ni)
+  `OL_ASSERT(a_err_after_xfer, func_err_o |-> $past(func_xfer), clk_i, rst_ni)
+  `OL_ASSERT(a_claimed_refuses, mode_q == CM_CLAIMED && func_xfer |=> func_err_o, clk_i, rst_ni)
+  `OL_ASSERT(a_macro_one_op, !(mem_wen_o && mem_ren_o), clk_i, rst_ni)
+  `OL_ASSERT(a_macro_enable, mem_men_o == (mem_wen_o || mem_ren_o), clk_i, rst_ni)
 
   // Repair chain
-  input  chain_ctrl_t           chain_i,
-  input  logic                  chain_data_i,
-  output logic                  chain_data_o,
-  input  logic                  chain_update_i
-);
+  `OL_ASSERT(a_chain_one_op, !(chain_i.capture && chain_i.shift), clk_i, rst_ni)
+
+  `OL_ASSERT_KNOWN(a_ready_known, func_ready_o, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_men_known, mem_men_o, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_ret_ctrl_known, {ret_o.credit, ret_o.valid, ret_o.fence}, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_stat_known, stat_o, clk_i, rst_ni)
+
+  `OL_COVER(c_claim_under_read, ctrl_i.claim && func_access && !func_we_i, clk_i, rst_ni)
+  `OL_COVER(c_queue_full, count_q == QUEUE_FULL, clk_i, rst_ni)
+  `OL_COVER(c_index_dropped, dequeue && is_indexed(head.kind) && !head.in_range, clk_i, rst_ni)
+
 endmodule
