@@ -131,3 +131,40 @@ last collar, so a full rotation takes ``NUM_MEMS * REPAIR_SEG_W`` shifts, and th
 ``(NUM_MEMS-m) * REPAIR_SEG_W - 1``, least significant bit first. ``chain_update[m]`` loads
 collar ``m``'s active register from its segment in one cycle and sets its repair-loaded flag.
 Other collars never change.
+
+Redundancy analysis
+-------------------
+
+``ol_bira`` sees every comparator's ``cmp_o``, but the scheduler gives it a run start
+(``bira_start``, with ``run_mask``) only for the batches of a BIRA run. A memory's capture slice
+and result therefore always belong to its last BIRA run, and a run without BIRA leaves them
+alone. MISR mode counts as no BIRA here, because raw reads carry no fail and the analysis would
+clear every repair.
+
+At the end of a batch's last pass, where a run without BIRA would take the verdicts, the scheduler
+goes to ``ST_ANALYZE`` and pulses ``analyze_i``. The engine has ended and every comparator of the
+run is idle at that point, so no fail is still on its way to a slice. The search takes a few
+cycles per memory, and the scheduler waits for ``done_o``. It then latches ``overflow_o`` of the
+batch, raises the repair event if any batch member is not repairable, and goes to ``ST_LOAD``
+with the mask of the repairable members. If that mask is empty it takes the verdicts at once. A
+run without BIRA goes from ``ST_DRAIN`` to ``ST_VERDICT`` as before and takes no extra cycle.
+
+In ``ST_LOAD`` the scheduler holds ``bira_load_i`` of ``ol_repair`` high with a stable mask until
+``bira_done_o`` pulses, as it holds ``boot_req`` for a boot load. ``ol_repair`` runs the load
+like any other operation: one capture, one rotation in which the target slots take their bits
+from ``result_o`` of ``ol_bira``, and one update of exactly the targets. The results do not move
+during the load, because the next BIRA start of those memories comes only after the batch has
+finished. The image of a target takes its result at the update, so a cancelled load leaves no
+trace. Only after ``bira_done_o`` does the scheduler take the verdicts and finish the batch.
+
+Aborts and resets never leave part of a load behind. ``ol_bira`` has no abort, so an abort during
+``ST_ANALYZE`` waits for ``done_o`` and then drops the result. An abort during ``ST_LOAD`` waits
+for the load to complete. A collar reset is the only event that drops the load request, and
+``ol_repair`` cancels the load when the request falls or a target loses its repair-loaded flag,
+as it cancels a boot load. The scheduler then leaves the run at once, so a search may still be
+running when it is idle again, and it starts no production run while ``busy_o`` is high.
+
+The scheduler keeps an analysed bit and the latched overflow flag per memory for ``MEM_STATUS``.
+The repairable bit is ``repairable_o`` of ``ol_bira`` gated with the analysed bit. The analysed
+bits of a group clear in ``ST_START`` of a BIRA run and are set for a batch after its load, or
+after its analysis when nothing is loaded, so an aborted or reset batch shows no result.

@@ -461,17 +461,45 @@ Redundancy analysis
 -------------------
 
 A production run with BIRA disables the repair outputs of its memories from the claim to the end
-of the run, so the analysis sees every original fault, and then replaces the whole repair
-register with the new assignment. An unrepairable memory keeps its old repair and raises the
-repair interrupt.
+of the run, so the analysis sees every original fault, including those that the old repair
+covered. Each batch is analysed once its last compare has been made, which with the retention
+option is after the retention pass.
 
 The analysis works per memory. A word with two or more failing bits needs a spare row for its
 row. A bit position (I/O) that fails in more rows than there are spare rows needs the spare I/O.
 Other fails go into a table of up to eight distinct (row, bit) entries, and more are recorded as
-an overflow. At the end of the run the spare I/O candidates are tried in order: the one that is
+an overflow. At the end of the batch the spare I/O candidates are tried in order: the one that is
 needed if any, else none, then each bit of the table in table order. For each candidate the rows
 still uncovered are counted, and the first candidate that leaves at most two rows is taken. The
 memory is repairable if one is found. A memory with a table overflow is reported unrepairable.
+
+For every repairable memory of the batch the whole repair register, both row entries and the I/O
+entry, is then replaced with the assignment found. The batch's new repairs are loaded together in
+one pass of the repair chain, and no other collar changes. A memory without fails is repairable
+with an empty assignment, so a repair it no longer needs is cleared. An unrepairable memory keeps
+its old repair and raises the repair interrupt. The batch ends, and its memories become dirty,
+only once the load is complete. ``REPAIR_W0`` and ``REPAIR_W1`` then show the new repair for fuse
+programming. The macro sees it when the run ends and the repair outputs are enabled again.
+
+The verdict still comes from the compares alone. A memory that failed keeps the fail verdict
+after its repair has been loaded, and a second run shows whether the repair works.
+
+``MEM_STATUS`` shows the result of the selected memory's last BIRA run (analysed, repairable and
+table overflow). A BIRA run clears these bits for the memories of its group when it starts. It
+sets them for a batch once the batch's repair is loaded, or once the batch is analysed when no
+memory of it is repairable. Runs without BIRA leave the bits unchanged.
+
+An abort during the analysis lets the analysis finish, drops its result and loads nothing, so the
+batch keeps its old repair and its analysed bits stay clear. A load that has been requested
+always completes, and an abort then only gives the batch the aborted verdict. A collar reset
+during the load cancels it, and the boot run then restores the fuse repair. A controller reset
+leaves every collar with the repair it had. MISR mode makes no compares, so a run with both BIRA
+and MISR analyses nothing, loads nothing and leaves the BIRA bits unchanged. Its repair outputs
+are still disabled during the run.
+
+The analysis takes a few cycles per memory, and the load shifts 33 bits per memory of the build,
+so each batch of a BIRA run ends up to a few hundred cycles later than it would without BIRA. A
+run without BIRA takes no extra cycle.
 
 The target is measured on random fail maps of a 4,096-word, 32-bit memory with 4 words per row.
 Each map has ``k`` single-bit fails at uniform random words and bits, ``k`` uniform from 0 to 6.
@@ -769,7 +797,8 @@ reset.
      - RO
      - 0
      - selected memory: [2:0] verdict, [6:4] state (0 service, 1 claimed, 2 offline, 3 window,
-       4 repairing, 5 dirty), [9] fuse error, [10] signature matches ``MISR_EXP``
+       4 repairing, 5 dirty), [9] fuse error, [10] signature matches ``MISR_EXP``, [11] analysed
+       in its last BIRA run, [12] repairable, [13] table overflow
    * - 0x104
      - ``FF_INFO``
      - RO

@@ -67,6 +67,7 @@ module ol_apb
     input  rep_status_e                sw_repair_status_i,
     input  repair_t     [MAX_MEMS-1:0] repair_image_i,
     input  logic        [MAX_MEMS-1:0] fuse_error_i,
+    input  bira_stat_t  [MAX_MEMS-1:0] bira_status_i,
 
     // Interrupts
     input  logic done_event_i,
@@ -488,6 +489,7 @@ module ol_apb
       .first_fail_i    (first_fail_i),
       .misr_i          (misr_i),
       .repair_image_i  (repair_image_i),
+      .bira_status_i   (bira_status_i),
       .mem_status_o    (mem_status_word),
       .ff_info_o       (ff_info_word),
       .ff_expected_o   (ff_expected),

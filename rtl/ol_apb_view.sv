@@ -24,6 +24,7 @@ module ol_apb_view
     input first_fail_t [MAX_MEMS-1:0]                 first_fail_i,
     input logic        [MAX_MEMS-1:0][MAX_DATA_W-1:0] misr_i,
     input repair_t     [MAX_MEMS-1:0]                 repair_image_i,
+    input bira_stat_t  [MAX_MEMS-1:0]                 bira_status_i,
 
     // Words of the selected memory
     output logic [REG_DATA_W-1:0] mem_status_o,
@@ -59,9 +60,11 @@ module ol_apb_view
   // Selected memory
   first_fail_t first_fail;
   repair_t     repair;
+  bira_stat_t  bira;
 
   assign first_fail = first_fail_i[mem_sel_i];
   assign repair = repair_image_i[mem_sel_i];
+  assign bira = bira_status_i[mem_sel_i];
 
   always_comb begin
     mem_status_o = '0;
@@ -69,6 +72,9 @@ module ol_apb_view
     mem_status_o[6:4] = mem_state_i[mem_sel_i];
     mem_status_o[9] = fuse_error_i[mem_sel_i];
     mem_status_o[10] = misr_match_i[mem_sel_i];
+    mem_status_o[11] = bira.analysed;
+    mem_status_o[12] = bira.repairable;
+    mem_status_o[13] = bira.overflow;
 
     ff_info_o = '0;
     ff_info_o[MAX_ADDR_W-1:0] = first_fail.addr;
@@ -96,5 +102,6 @@ module ol_apb_view
 
   `OL_ASSERT(a_one_misr_write, !(misr_exp_lo_we_i && misr_exp_hi_we_i), clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_sel_known, mem_sel_i, clk_i, rst_ni)
+  `OL_ASSERT(a_bira_analysed, bira.analysed || !(bira.repairable || bira.overflow), clk_i, rst_ni)
 
 endmodule

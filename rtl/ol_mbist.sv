@@ -139,6 +139,7 @@ module ol_mbist
   rep_status_e                         sw_repair_status;
   repair_t [MAX_MEMS-1:0]              repair_image;
   logic [MAX_MEMS-1:0]                 fuse_error;
+  bira_stat_t [MAX_MEMS-1:0]           bira_status;
   logic                                done_event;
   logic                                fail_event;
   logic                                repair_event;
@@ -196,6 +197,7 @@ module ol_mbist
     .sw_repair_status_i (sw_repair_status),
     .repair_image_i     (repair_image),
     .fuse_error_i       (fuse_error),
+    .bira_status_i      (bira_status),
     .done_event_i       (done_event),
     .fail_event_i       (fail_event),
     .repair_event_i     (repair_event),
@@ -227,6 +229,17 @@ module ol_mbist
   logic                        boot_req;
   logic                        boot_busy;
   logic                        boot_done;
+  logic                        bira_start;
+  logic                        bira_analyze;
+  logic                        bira_busy;
+  logic                        bira_done;
+  repair_t [MAX_MEMS-1:0]      bira_result;
+  logic [MAX_MEMS-1:0]         bira_repairable;
+  logic [MAX_MEMS-1:0]         bira_overflow;
+  logic                        bira_load;
+  logic [MAX_MEMS-1:0]         bira_load_mask;
+  logic                        bira_load_done;
+  logic                        bira_unrepairable;
 
   ol_sched #(
     .NUM_MEMS (NUM_MEMS),
@@ -272,8 +285,19 @@ module ol_mbist
     .boot_req_o           (boot_req),
     .boot_busy_i          (boot_busy),
     .boot_done_i          (boot_done),
+    .bira_start_o         (bira_start),
+    .bira_analyze_o       (bira_analyze),
+    .bira_busy_i          (bira_busy),
+    .bira_done_i          (bira_done),
+    .bira_repairable_i    (bira_repairable),
+    .bira_overflow_i      (bira_overflow),
+    .bira_load_o          (bira_load),
+    .bira_load_mask_o     (bira_load_mask),
+    .bira_load_done_i     (bira_load_done),
+    .bira_status_o        (bira_status),
     .done_event_o         (done_event),
-    .fail_event_o         (fail_event)
+    .fail_event_o         (fail_event),
+    .repair_event_o       (bira_unrepairable)
   );
 
   // March engine
@@ -378,7 +402,7 @@ module ol_mbist
         .clk_i          (clk_i),
         .rst_ni         (mem_rst_n),
         .ctrl_reset_i   (ctrl_iso),
-        .func_req_i     (func_req_i[mem]),
+        .func_req_i     (func_req_i[mem] & mem_rst_ni),
         .func_we_i      (func_we_i[mem]),
         .func_addr_i    (func_addr_i[mem]),
         .func_wdata_i   (func_wdata_i[mem]),
@@ -452,6 +476,9 @@ module ol_mbist
       assign mem_rep_io_en_o[mem] = mem_repair[mem].io_en;
       assign mem_rep_io_o[mem] = mem_repair[mem].io_idx;
     end else begin : g_unused
+      logic unused_slot;
+
+      assign unused_slot = ^{misr_expected[mem], collar_ctrl[mem], chain_update[mem], mem_repair[mem]};
       assign credit[mem] = 1'b0;
       assign cmp[mem] = '0;
       assign misr[mem] = '0;
@@ -487,9 +514,28 @@ module ol_mbist
     .read_retire_o     (read_retire)
   );
 
+  // Redundancy analysis, fed by every comparator and started only by BIRA runs
+  ol_bira #(
+    .NUM_MEMS (NUM_MEMS),
+    .GEOM     (GEOM)
+  ) u_bira (
+    .clk_i        (clk_i),
+    .rst_ni       (ctrl_rst_n),
+    .run_start_i  (bira_start),
+    .run_mask_i   (run_mask),
+    .cmp_i        (cmp),
+    .analyze_i    (bira_analyze),
+    .busy_o       (bira_busy),
+    .done_o       (bira_done),
+    .result_o     (bira_result),
+    .repairable_o (bira_repairable),
+    .overflow_o   (bira_overflow)
+  );
+
   // Fuse reload and the repair chain
   logic [MAX_MEMS-1:0] repair_loaded;
   logic [MAX_MEMS-1:0] mem_offline;
+  logic                repair_exhausted;
 
   always_comb begin
     for (int unsigned idx = 0; idx < MAX_MEMS; idx++) begin
@@ -511,6 +557,10 @@ module ol_mbist
     .loaded_i      (repair_loaded),
     .boot_busy_o   (boot_busy),
     .boot_done_o   (boot_done),
+    .bira_load_i   (bira_load),
+    .bira_mask_i   (bira_load_mask),
+    .bira_result_i (bira_result),
+    .bira_done_o   (bira_load_done),
     .chain_o       (chain_ctrl),
     .chain_data_i  (chain_link[MAX_MEMS]),
     .chain_update_o (chain_update),
@@ -520,9 +570,10 @@ module ol_mbist
     .sw_status_o   (sw_repair_status),
     .mem_busy_i    (run_mask & {MAX_MEMS{run_active}}),
     .mem_offline_i (mem_offline),
-    .repair_event_o (repair_event)
+    .repair_event_o (repair_exhausted)
   );
 
   assign chain_link[0] = chain_ctrl.data;
+  assign repair_event = repair_exhausted | bira_unrepairable;
 
 endmodule

@@ -372,6 +372,13 @@ package ol_pkg;
     REP_ST_REFUSED = 2'd3
   } rep_status_e;
 
+  // Redundancy analysis of one memory in its last BIRA run
+  typedef struct packed {
+    logic overflow;
+    logic repairable;
+    logic analysed;
+  } bira_stat_t;
+
   // Physical address of a linear index
   function automatic logic [MAX_ADDR_W-1:0] ol_map_addr(input logic [MAX_ADDR_W-1:0] index,
                                                         input addr_mode_e mode,

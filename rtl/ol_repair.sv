@@ -1,7 +1,7 @@
 // Repair controller: reads the fuse box at boot, and writes the collars' repair registers over
-// the serial chain for boot loads and software repairs. Every operation captures the chain,
-// rotates it exactly once, feeding the new bits into the target collars' slots and the captured
-// bits back everywhere else, and then updates only the targets. We mirror every collar's
+// the serial chain for boot loads, BIRA loads and software repairs. Every operation captures the
+// chain, rotates it exactly once, feeding the new bits into the target collars' slots and the
+// captured bits back everywhere else, and then updates only the targets. We mirror every collar's
 // register in image_o from the bits that pass, so a free spare row can be chosen before the
 // rotation, in which the row bits of a segment go by before its enable bits.
 
@@ -26,6 +26,12 @@ module ol_repair
     input  logic [MAX_MEMS-1:0] loaded_i,
     output logic                boot_busy_o,
     output logic                boot_done_o,
+
+    // Redundancy analysis results, requested until the done pulse
+    input  logic                   bira_load_i,
+    input  logic    [MAX_MEMS-1:0] bira_mask_i,
+    input  repair_t [MAX_MEMS-1:0] bira_result_i,
+    output logic                   bira_done_o,
 
     // Repair chain
     output chain_ctrl_t                chain_o,
@@ -62,7 +68,8 @@ module ol_repair
   typedef enum logic [1:0] {
     OP_BOOT,
     OP_SOFT,
-    OP_SCAN
+    OP_SCAN,
+    OP_BIRA
   } op_e;
 
   function automatic logic [MEM_IDX_W-1:0] lowest(input logic [MAX_MEMS-1:0] mask);
@@ -120,22 +127,35 @@ module ol_repair
   logic    [    SPAN-1:0] field_span;
   logic    [    SPAN-1:0] bits_span;
   logic    [    SPAN-1:0] image_span;
+  logic    [    SPAN-1:0] result_span;
   logic                   slot_target;
   logic                   slot_field;
+  logic                   new_bit;
   logic                   chain_bit;
   logic                   image_hold;
   repair_t                sw_image;
 
-  assign field_span = SPAN'(sw_field_q);
-  assign bits_span = SPAN'(sw_bits_q);
-  assign image_span = SPAN'(image_q[slot_q]);
+  assign field_span  = SPAN'(sw_field_q);
+  assign bits_span   = SPAN'(sw_bits_q);
+  assign image_span  = SPAN'(image_q[slot_q]);
+  assign result_span = SPAN'(bira_result_i[slot_q]);
   assign slot_target = target_q[slot_q];
-  assign slot_field = op_q == OP_SOFT ? field_span[bit_q] : 1'b1;
-  assign chain_bit = slot_target && slot_field ?
-      (op_q == OP_SOFT ? bits_span[bit_q] : image_span[bit_q]) : chain_data_i;
+  assign slot_field  = op_q == OP_SOFT ? field_span[bit_q] : 1'b1;
 
-  // A software write reaches the image only at the update, so a cancelled one leaves no trace.
-  assign image_hold = op_q == OP_SOFT && slot_target && field_span[bit_q];
+  always_comb begin
+    unique case (op_q)
+      OP_SOFT: new_bit = bits_span[bit_q];
+      OP_BIRA: new_bit = result_span[bit_q];
+      default: new_bit = image_span[bit_q];
+    endcase
+  end
+
+  assign chain_bit = slot_target && slot_field ? new_bit : chain_data_i;
+
+  // A software write or a BIRA load reaches the image only at the update, so a cancelled one
+  // leaves no trace.
+  assign image_hold = (op_q == OP_SOFT && slot_target && field_span[bit_q]) ||
+      (op_q == OP_BIRA && slot_target);
   assign sw_image = (image_q[sw_req_q.mem] & ~sw_field_q) | (sw_bits_q & sw_field_q);
 
   // New entry of a software request
@@ -216,6 +236,9 @@ module ol_repair
       if (op_q == OP_SOFT && (!sw_ready || mem_busy_i[sw_req_q.mem])) begin
         cancel_d = 1'b1;
       end
+      if (op_q == OP_BIRA && (!bira_load_i || (target_q & ~loaded_i) != '0)) begin
+        cancel_d = 1'b1;
+      end
     end
 
     unique case (state_q)
@@ -228,6 +251,10 @@ module ol_repair
           fuse_mem_d = lowest(boot_targets);
           fuse_word_d = 1'b0;
           state_d = ST_FUSE_REQ;
+        end else if (bira_load_i && (bira_mask_i & ~loaded_i) == '0) begin
+          op_d = OP_BIRA;
+          target_d = bira_mask_i;
+          state_d = ST_CAPTURE;
         end else if (sw_pend_q && !mem_busy_i[sw_req_q.mem]) begin
           if (!sw_ready) begin
             sw_pend_d   = 1'b0;
@@ -364,6 +391,12 @@ module ol_repair
       image_q[slot_q][bit_q] <= chain_bit;
     end else if (state_q == ST_UPDATE && op_q == OP_SOFT && !cancel_q) begin
       image_q[sw_req_q.mem] <= sw_image;
+    end else if (state_q == ST_UPDATE && op_q == OP_BIRA && !cancel_q) begin
+      for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+        if (target_q[mem]) begin
+          image_q[mem] <= bira_result_i[mem];
+        end
+      end
     end
   end
 
@@ -372,6 +405,7 @@ module ol_repair
   assign fuse_addr_o = {fuse_mem_q, fuse_word_q};
   assign boot_busy_o = op_q == OP_BOOT && state_q != ST_IDLE;
   assign boot_done_o = op_q == OP_BOOT && state_q == ST_FINISH && !cancel_q;
+  assign bira_done_o = op_q == OP_BIRA && state_q == ST_FINISH && !cancel_q;
   assign chain_o.capture = state_q == ST_CAPTURE;
   assign chain_o.shift = state_q == ST_SHIFT;
   assign chain_o.data = state_q == ST_SHIFT ? chain_bit : 1'b0;
@@ -420,6 +454,7 @@ module ol_repair
   `OL_ASSERT(a_soft_update_one, op_q == OP_SOFT |-> $onehot0(chain_update_o), clk_i, rst_ni)
   `OL_ASSERT(a_boot_done_pulse, boot_done_o |=> !boot_done_o, clk_i, rst_ni)
   `OL_ASSERT(a_request_when_free, sw_repair_i.valid |-> !sw_pend_q, clk_i, rst_ni)
+
   // A free row is chosen from the image, so the image must match what the chain brings back.
   logic image_compared;
 
@@ -428,10 +463,28 @@ module ol_repair
 
   `OL_ASSERT(a_image_tracks_chain, image_compared |-> chain_data_i == image_span[bit_q], clk_i,
              rst_ni)
+
+  // BIRA loads: one at a time, held until done, with results that stay put while they rotate.
+  // Only a collar reset, seen here first as a falling repair-loaded flag, withdraws a request.
+  logic bira_busy;
+  logic bira_held;
+
+  assign bira_busy = op_q == OP_BIRA && state_q != ST_IDLE;
+  assign bira_held = bira_load_i && !bira_done_o && (bira_mask_i & ~loaded_i) == '0;
+
+  `OL_ASSERT(a_bira_hold, bira_held |=> bira_load_i && $stable(bira_mask_i), clk_i, rst_ni)
+  `OL_ASSERT(a_bira_one, $rose(bira_load_i) |-> !bira_busy, clk_i, rst_ni)
+  `OL_ASSERT(a_bira_mask, bira_load_i |-> bira_mask_i != '0 && (bira_mask_i & ~MEMS_USED) == '0,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_bira_targets, bira_busy && bira_load_i |-> target_q == bira_mask_i, clk_i, rst_ni)
+  `OL_ASSERT(a_bira_result_stable, bira_busy && bira_load_i |-> $stable(bira_result_i), clk_i,
+             rst_ni)
+
   `OL_ASSERT_KNOWN(a_known_fuse, {fuse_req_o, fuse_addr_o}, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_chain, {chain_o, chain_update_o}, clk_i, rst_ni)
   `OL_COVER(c_soft_done, state_q == ST_FINISH && op_q == OP_SOFT && !cancel_q, clk_i, rst_ni)
   `OL_COVER(c_exhausted, repair_event_o, clk_i, rst_ni)
+  `OL_COVER(c_bira_done, bira_done_o, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -3,8 +3,9 @@
 // within the power budget. We claim their collars, start the March engine once all are owned, and
 // turn the compare results into verdicts when the engine and the comparators are done. With the
 // retention option the engine then runs the retention pass on the same batch before we take the
-// verdicts. Power commits are taken at element boundaries, and after either core reset nothing
-// starts until the collars have resynchronized and report idle.
+// verdicts, and with BIRA we then have the batch analysed and its repair loaded. Power commits are
+// taken at element boundaries, and after either core reset nothing starts until the collars have
+// resynchronized and report idle.
 
 `include "ol_assert.svh"
 
@@ -63,9 +64,22 @@ module ol_sched
     input  logic boot_busy_i,
     input  logic boot_done_i,
 
+    // Redundancy analysis and its repair load
+    output logic                      bira_start_o,
+    output logic                      bira_analyze_o,
+    input  logic                      bira_busy_i,
+    input  logic                      bira_done_i,
+    input  logic       [MAX_MEMS-1:0] bira_repairable_i,
+    input  logic       [MAX_MEMS-1:0] bira_overflow_i,
+    output logic                      bira_load_o,
+    output logic       [MAX_MEMS-1:0] bira_load_mask_o,
+    input  logic                      bira_load_done_i,
+    output bira_stat_t [MAX_MEMS-1:0] bira_status_o,
+
     // Events
     output logic done_event_o,
-    output logic fail_event_o
+    output logic fail_event_o,
+    output logic repair_event_o
 );
 
   localparam logic [MAX_MEMS-1:0] MEMS_USED = {MAX_MEMS{1'b1}} >> (MAX_MEMS - NUM_MEMS);
@@ -88,6 +102,8 @@ module ol_sched
     ST_RECALC,
     ST_DRAIN,
     ST_RETAIN,
+    ST_ANALYZE,
+    ST_LOAD,
     ST_VERDICT
   } state_e;
 
@@ -158,6 +174,11 @@ module ol_sched
   logic cmd_refused_d, cmd_refused_q;
   logic done_event_d, done_event_q;
   logic fail_event_d, fail_event_q;
+  logic repair_event_d, repair_event_q;
+  logic bira_analyze_d, bira_analyze_q;
+  logic [MAX_MEMS-1:0] bira_mask_d, bira_mask_q;
+  logic [MAX_MEMS-1:0] bira_analysed_d, bira_analysed_q;
+  logic [MAX_MEMS-1:0] bira_overflow_d, bira_overflow_q;
 
   // Resynchronization after either reset
   // After a collar reset the count starts one cycle after the release. An op issued in the last
@@ -240,12 +261,19 @@ module ol_sched
   // Run control
   logic abort_now;
   logic retention_due;
+  logic bira_run;
+  logic bira_due;
 
   assign abort_now = abort_i || abort_req_q;
 
   // A selected retention pass is not run a second time
   assign retention_due = run_opt_q.retention && !retention_pass_q && !aborting_q && !abort_now &&
       batch_q != '0 && march_run_q.alg != ALG_RETENTION;
+
+  // MISR mode compares nothing, so the analysis would find every memory fault-free and clear its
+  // repair. A run with both options therefore analyses nothing.
+  assign bira_run = run_opt_q.bira && !run_opt_q.misr;
+  assign bira_due = bira_run && !aborting_q && !abort_now && batch_q != '0;
 
   always_comb begin
     state_d = state_q;
@@ -277,6 +305,11 @@ module ol_sched
     cmd_refused_d = 1'b0;
     done_event_d = 1'b0;
     fail_event_d = 1'b0;
+    repair_event_d = 1'b0;
+    bira_analyze_d = 1'b0;
+    bira_mask_d = bira_mask_q;
+    bira_analysed_d = bira_analysed_q;
+    bira_overflow_d = bira_overflow_q;
 
     // Abort before start, as in a command write
     if (abort_i && state_q inside {ST_IDLE, ST_BOOT}) begin
@@ -308,7 +341,7 @@ module ol_sched
         if (ready_q && !march_busy_i && !boot_busy_i) begin
           if (need_boot) begin
             state_d = ST_BOOT;
-          end else if (pend_prod_q && !abort_i) begin
+          end else if (pend_prod_q && !abort_i && !bira_busy_i) begin
             state_d = ST_START;
             pend_prod_d = 1'b0;
             run_group_d = pend_group_q;
@@ -329,6 +362,9 @@ module ol_sched
           if (in_group[mem]) begin
             verdict_d[mem] = VERDICT_NONE;
           end
+        end
+        if (bira_run) begin
+          bira_analysed_d = bira_analysed_q & ~in_group;
         end
         todo_d = in_group;
         run_fail_d = 1'b0;
@@ -453,7 +489,14 @@ module ol_sched
         if (march_ended_q && batch_idle == '1) begin
           delay_d = delay_q + 1'b1;
           if (delay_q == DELAY_W'(VERDICT_DELAY - 1)) begin
-            state_d = retention_due ? ST_RETAIN : ST_VERDICT;
+            if (retention_due) begin
+              state_d = ST_RETAIN;
+            end else if (bira_due) begin
+              bira_analyze_d = 1'b1;
+              state_d = ST_ANALYZE;
+            end else begin
+              state_d = ST_VERDICT;
+            end
           end
         end
       end
@@ -473,6 +516,37 @@ module ol_sched
           march_ended_d = 1'b0;
           retention_pass_d = 1'b1;
           state_d = ST_MARCH;
+        end
+      end
+
+      // The search always runs to its end, and an abort meanwhile drops its result
+      ST_ANALYZE: begin
+        if (bira_done_i) begin
+          if (abort_now) begin
+            aborting_d = 1'b1;
+            state_d = ST_VERDICT;
+          end else begin
+            bira_mask_d = batch_q & bira_repairable_i;
+            bira_overflow_d = (bira_overflow_q & ~batch_q) | (bira_overflow_i & batch_q);
+            repair_event_d = (batch_q & ~bira_repairable_i) != '0;
+            if (bira_mask_d != '0) begin
+              state_d = ST_LOAD;
+            end else begin
+              bira_analysed_d = bira_analysed_q | batch_q;
+              state_d = ST_VERDICT;
+            end
+          end
+        end
+      end
+
+      // A requested load always completes, so an abort here only changes the verdicts
+      ST_LOAD: begin
+        if (abort_now) begin
+          aborting_d = 1'b1;
+        end
+        if (bira_load_done_i) begin
+          bira_analysed_d = bira_analysed_q | batch_q;
+          state_d = ST_VERDICT;
         end
       end
 
@@ -518,6 +592,9 @@ module ol_sched
       run_mask_d = '0;
       state_d = ST_IDLE;
     end
+
+    // A finished memory gets its repair back at once, since software may release it mid-run
+    bypass_d = bypass_d & ~finish_d;
 
     // Run end
     if (state_q != ST_IDLE && state_q != ST_BOOT && state_d == ST_IDLE) begin
@@ -588,6 +665,11 @@ module ol_sched
       cmd_refused_q <= 1'b0;
       done_event_q <= 1'b0;
       fail_event_q <= 1'b0;
+      repair_event_q <= 1'b0;
+      bira_analyze_q <= 1'b0;
+      bira_mask_q <= '0;
+      bira_analysed_q <= '0;
+      bira_overflow_q <= '0;
     end else begin
       state_q <= state_d;
       pend_prod_q <= pend_prod_d;
@@ -620,6 +702,11 @@ module ol_sched
       cmd_refused_q <= cmd_refused_d;
       done_event_q <= done_event_d;
       fail_event_q <= fail_event_d;
+      repair_event_q <= repair_event_d;
+      bira_analyze_q <= bira_analyze_d;
+      bira_mask_q <= bira_mask_d;
+      bira_analysed_q <= bira_analysed_d;
+      bira_overflow_q <= bira_overflow_d;
     end
   end
 
@@ -676,6 +763,22 @@ module ol_sched
   assign march_mask_o = march_mask_q;
   assign done_event_o = done_event_q;
   assign fail_event_o = fail_event_q;
+  assign repair_event_o = repair_event_q;
+
+  // The analysis follows the batch starts of BIRA runs only, so its results and our status
+  // describe the last BIRA run of each memory.
+  assign bira_start_o = run_start_o && bira_run;
+  assign bira_analyze_o = bira_analyze_q;
+  assign bira_load_o = state_q == ST_LOAD;
+  assign bira_load_mask_o = bira_mask_q;
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      bira_status_o[mem].analysed   = bira_analysed_q[mem];
+      bira_status_o[mem].repairable = bira_analysed_q[mem] & bira_repairable_i[mem];
+      bira_status_o[mem].overflow   = bira_analysed_q[mem] & bira_overflow_q[mem];
+    end
+  end
 
   // Fields this unit does not use
   logic unused_inputs;
@@ -743,8 +846,32 @@ module ol_sched
   `OL_ASSERT(a_retention_batch,
              march_start_o && retention_pass_q |-> march_run_o.mask == batch_q && !run_start_o,
              clk_i, rst_ni)
+
+  // BIRA handshakes
+  logic compares_idle;
+
+  assign compares_idle = march_ended_q && (resp_idle_i | ~run_mask_q) == '1;
+
+  `OL_ASSERT(a_bira_start_opt, bira_start_o |-> run_opt_q.bira, clk_i, rst_ni)
+  `OL_ASSERT(a_bira_analyze_idle, bira_analyze_o |-> bira_run && compares_idle && !bira_busy_i,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_bira_wait_done,
+             state_q == ST_ANALYZE && !bira_analyze_o |-> bira_busy_i || bira_done_i, clk_i, rst_ni)
+  `OL_ASSERT(a_bira_load_batch,
+             bira_load_o |-> bira_load_mask_o != '0 && (bira_load_mask_o & ~batch_q) == '0, clk_i,
+             rst_ni)
+  `OL_ASSERT(a_bira_load_repairable, bira_load_o |-> (bira_load_mask_o & ~bira_repairable_i) == '0,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_bira_load_after_search, $rose(bira_load_o) |-> $past(bira_done_i), clk_i, rst_ni)
+  `OL_ASSERT(a_bira_load_held, bira_load_o && !bira_load_done_i && mem_rst_ni |=> bira_load_o,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_bira_load_one, bira_load_done_i |-> bira_load_o, clk_i, rst_ni)
+  `OL_ASSERT(a_bira_status, (bira_analysed_q & ~MEMS_USED) == '0, clk_i, rst_ni)
   `OL_COVER(c_power_recalc, state_q == ST_RECALC && fit != batch_q, clk_i, rst_ni)
   `OL_COVER(c_abort_march, march_abort_o, clk_i, rst_ni)
   `OL_COVER(c_retention_pass, march_start_o && retention_pass_q, clk_i, rst_ni)
+  `OL_COVER(c_bira_load, bira_load_o && bira_load_done_i, clk_i, rst_ni)
+  `OL_COVER(c_bira_abort_search, state_q == ST_ANALYZE && bira_done_i && abort_now, clk_i, rst_ni)
+  `OL_COVER(c_bira_unrepairable, repair_event_o, clk_i, rst_ni)
 
 endmodule

@@ -156,12 +156,15 @@
 #define OL_MEMCFG_GROUP_MASK   0xFu
 
 /* MEM_STATUS */
-#define OL_MEMST_VERDICT_SHIFT 0
-#define OL_MEMST_VERDICT_MASK  0x7u
-#define OL_MEMST_STATE_SHIFT   4
-#define OL_MEMST_STATE_MASK    0x7u
-#define OL_MEMST_FUSE_ERR      (1u << 9)
-#define OL_MEMST_MISR_MATCH    (1u << 10)
+#define OL_MEMST_VERDICT_SHIFT   0
+#define OL_MEMST_VERDICT_MASK    0x7u
+#define OL_MEMST_STATE_SHIFT     4
+#define OL_MEMST_STATE_MASK      0x7u
+#define OL_MEMST_FUSE_ERR        (1u << 9)
+#define OL_MEMST_MISR_MATCH      (1u << 10)
+#define OL_MEMST_BIRA_DONE       (1u << 11)
+#define OL_MEMST_BIRA_REPAIRABLE (1u << 12)
+#define OL_MEMST_BIRA_OVERFLOW   (1u << 13)
 
 /* Memory states */
 #define OL_STATE_SERVICE    0u
