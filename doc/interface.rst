@@ -460,8 +460,8 @@ the run gives the fail verdict.
 Redundancy analysis
 -------------------
 
-A production run with BIRA disables the repair outputs of its memories from the claim to the end
-of the run, so the analysis sees every original fault, including those that the old repair
+A production run with BIRA disables the repair outputs of each batch's memories from the claim
+to the end of the batch, so the analysis sees every original fault, including those that the old repair
 covered. Each batch is analysed once its last compare has been made, which with the retention
 option is after the retention pass.
 
@@ -479,7 +479,7 @@ one pass of the repair chain, and no other collar changes. A memory without fail
 with an empty assignment, so a repair it no longer needs is cleared. An unrepairable memory keeps
 its old repair and raises the repair interrupt. The batch ends, and its memories become dirty,
 only once the load is complete. ``REPAIR_W0`` and ``REPAIR_W1`` then show the new repair for fuse
-programming. The macro sees it when the run ends and the repair outputs are enabled again.
+programming. The macro sees it when the batch ends and its repair outputs are enabled again.
 
 The verdict still comes from the compares alone. A memory that failed keeps the fail verdict
 after its repair has been loaded, and a second run shows whether the repair works.
@@ -495,7 +495,7 @@ always completes, and an abort then only gives the batch the aborted verdict. A 
 during the load cancels it, and the boot run then restores the fuse repair. A controller reset
 leaves every collar with the repair it had. MISR mode makes no compares, so a run with both BIRA
 and MISR analyses nothing, loads nothing and leaves the BIRA bits unchanged. Its repair outputs
-are still disabled during the run.
+are still disabled during each batch.
 
 The analysis takes a few cycles per memory, and the load shifts 33 bits per memory of the build,
 so each batch of a BIRA run ends up to a few hundred cycles later than it would without BIRA. A
