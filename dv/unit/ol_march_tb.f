@@ -1,0 +1,1 @@
+ol_march_tb.sv
