@@ -19,9 +19,12 @@ levels. When ``rst_ni`` falls alone, ``ctrl_iso`` is raised first, through a syn
 the controller reset asserts one cycle after it. The same holds for ``mem_rst_ni`` alone with
 ``mem_iso``. Both internal resets are released synchronously, and the isolation drops one cycle
 after the release. When both inputs are low together the internal resets assert at once, because
-the clock may not run at power-up. The top also gates ``pready_o`` with ``rst_ni`` and each
-``func_ready_o`` with ``mem_rst_ni``, so the ports stop taking transfers in the cycle the reset
-input falls, before the internal reset has asserted.
+the clock may not run at power-up. A reset input that falls is held in a flop with an
+asynchronous set until its side is isolated, so a pulse shorter than a clock period still runs
+the whole sequence. ``ol_rst_ctrl`` also gives a busy level per side, high from the input's fall
+to the release of the internal reset. The top gates ``pready_o`` with the controller's busy level
+and each collar's ``func_req_i`` and ``func_ready_o`` with the memory side's, so the ports stop
+taking transfers in the cycle the reset input falls.
 
 The top gates every controller-to-collar signal (test op valid, ``collar_ctrl_t``, chain shift,
 capture and update) with ``~ctrl_iso`` and every collar-to-controller signal (``collar_ret_t``,

@@ -193,8 +193,9 @@ the input rises. When ``rst_ni`` and ``mem_rst_ni`` are low together, as at powe
 internal resets assert at once.
 
 No port accepts a transfer while the logic behind it is in reset. ``pready_o`` is low from the
-moment ``rst_ni`` falls until the controller is out of reset, and rises within 4 cycles after
-``rst_ni`` is released. ``func_ready_o`` is low from the moment ``mem_rst_ni`` falls, and stays
+moment ``rst_ni`` falls until the controller is out of reset, and rises within 6 cycles after
+``rst_ni`` is released. A pulse on ``rst_ni`` shorter than a clock cycle is never lost, and a
+pulse shorter than the isolation step still runs the whole sequence, which sets that bound. ``func_ready_o`` is low from the moment ``mem_rst_ni`` falls, and stays
 low until the collar's repair has been reloaded. A TAP access started while the controller is in
 reset does nothing and reports not-ready with the reset flag.
 

@@ -76,6 +76,8 @@ module ol_mbist
   logic mem_rst_n;
   logic ctrl_iso;
   logic mem_iso;
+  logic ctrl_busy;
+  logic mem_busy;
 
   ol_rst_ctrl u_rst_ctrl (
     .clk_i       (clk_i),
@@ -84,7 +86,9 @@ module ol_mbist
     .ctrl_rst_no (ctrl_rst_n),
     .mem_rst_no  (mem_rst_n),
     .ctrl_iso_o  (ctrl_iso),
-    .mem_iso_o   (mem_iso)
+    .mem_iso_o   (mem_iso),
+    .ctrl_busy_o (ctrl_busy),
+    .mem_busy_o  (mem_busy)
   );
 
   // Host access
@@ -148,7 +152,7 @@ module ol_mbist
   // internal resets follow the isolation step a few cycles later.
   logic apb_pready;
 
-  assign pready_o = apb_pready & rst_ni;
+  assign pready_o = apb_pready & ~ctrl_busy;
 
   ol_apb u_apb (
     .clk_i              (clk_i),
@@ -402,7 +406,7 @@ module ol_mbist
         .clk_i          (clk_i),
         .rst_ni         (mem_rst_n),
         .ctrl_reset_i   (ctrl_iso),
-        .func_req_i     (func_req_i[mem] & mem_rst_ni),
+        .func_req_i     (func_req_i[mem] & ~mem_busy),
         .func_we_i      (func_we_i[mem]),
         .func_addr_i    (func_addr_i[mem]),
         .func_wdata_i   (func_wdata_i[mem]),
@@ -429,7 +433,7 @@ module ol_mbist
         .chain_update_i (chain_update[mem] & ~ctrl_iso)
       );
 
-      assign func_ready_o[mem] = collar_ready & mem_rst_ni;
+      assign func_ready_o[mem] = collar_ready & ~mem_busy;
 
       // Isolation toward the controller
       always_comb begin

@@ -1,8 +1,9 @@
 // Reset sequencing and isolation for the controller and the collars.
-// A reset request on one side alone is synchronized, raises that side's isolation and asserts its
-// internal reset one cycle later, so a flop across the boundary never sees an asynchronous reset
-// edge. The release is synchronous and the isolation drops one cycle after it. With both inputs
-// low together (power-up) everything asserts at once, because the clock may not run yet.
+// A reset request on one side alone is held, synchronized, raises that side's isolation and
+// asserts its internal reset one cycle later, so a flop across the boundary never sees an
+// asynchronous reset edge. The release is synchronous and the isolation drops one cycle after it.
+// With both inputs low together (power-up) everything asserts at once, because the clock may not
+// run yet. The busy outputs cover the whole sequence from the input's fall, for the port readies.
 
 `include "ol_assert.svh"
 
@@ -13,7 +14,9 @@ module ol_rst_ctrl (
     output logic ctrl_rst_no,
     output logic mem_rst_no,
     output logic ctrl_iso_o,
-    output logic mem_iso_o
+    output logic mem_iso_o,
+    output logic ctrl_busy_o,
+    output logic mem_busy_o
 );
 
   localparam int unsigned CTRL = 0;
@@ -26,11 +29,36 @@ module ol_rst_ctrl (
   assign por_n = rst_ni | mem_rst_ni;
 
   // Reset requests
+  // A request is held from the input's fall until the side is isolated, so a pulse shorter than
+  // a clock period is never lost and the busy level has no gap before the isolation.
+  logic             held_ctrl_q;
+  logic             held_mem_q;
+  logic [SIDES-1:0] held_q;
   logic [SIDES-1:0] request;
   logic [SIDES-1:0] request_sync;
+  logic [SIDES-1:0] iso_q;
 
-  assign request[CTRL] = ~rst_ni;
-  assign request[MEM]  = ~mem_rst_ni;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_ctrl_q <= 1'b1;
+    end else if (iso_q[CTRL]) begin
+      held_ctrl_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge mem_rst_ni) begin
+    if (!mem_rst_ni) begin
+      held_mem_q <= 1'b1;
+    end else if (iso_q[MEM]) begin
+      held_mem_q <= 1'b0;
+    end
+  end
+
+  assign held_q[CTRL] = held_ctrl_q;
+  assign held_q[MEM]  = held_mem_q;
+  // Once isolated, the side follows its input again, so the release is not delayed.
+  assign request[CTRL] = ~rst_ni | (held_q[CTRL] & ~iso_q[CTRL]);
+  assign request[MEM]  = ~mem_rst_ni | (held_q[MEM] & ~iso_q[MEM]);
 
   ol_sync #(
       .WIDTH      (SIDES),
@@ -44,7 +72,6 @@ module ol_rst_ctrl (
 
   // Sequencers
   // The outputs come straight from flops so that no decode glitch reaches a reset net.
-  logic [SIDES-1:0] iso_q;
   logic [SIDES-1:0] rst_n_q;
   logic [SIDES-1:0] entering_q;
 
@@ -83,6 +110,10 @@ module ol_rst_ctrl (
   assign mem_rst_no  = rst_n_q[MEM];
   assign mem_iso_o   = iso_q[MEM];
 
+  // Busy from the input's fall to the release of the internal reset
+  assign ctrl_busy_o = held_q[CTRL] | entering_q[CTRL] | ~rst_n_q[CTRL];
+  assign mem_busy_o  = held_q[MEM] | entering_q[MEM] | ~rst_n_q[MEM];
+
   // Ordering checks
 `ifndef SYNTHESIS
   // High at the first clock edge after a power-up reset, which may assert between two edges
@@ -103,6 +134,8 @@ module ol_rst_ctrl (
   `OL_ASSERT(a_ctrl_iso_last, $fell(ctrl_iso_o) |-> ctrl_rst_no && $past(ctrl_rst_no), clk_i, por_n)
   `OL_ASSERT(a_mem_iso_last, $fell(mem_iso_o) |-> mem_rst_no && $past(mem_rst_no), clk_i, por_n)
   `OL_ASSERT(a_entering_isolated, (entering_q & ~iso_q) == '0, clk_i, por_n)
+  `OL_ASSERT(a_ctrl_busy_in_reset, !ctrl_rst_no |-> ctrl_busy_o, clk_i, por_n)
+  `OL_ASSERT(a_mem_busy_in_reset, !mem_rst_no |-> mem_busy_o, clk_i, por_n)
   `OL_COVER(c_ctrl_alone, $fell(ctrl_rst_no) && mem_rst_no, clk_i, por_n)
   `OL_COVER(c_mem_alone, $fell(mem_rst_no) && ctrl_rst_no, clk_i, por_n)
   `OL_COVER(c_back_into_reset, $fell(ctrl_rst_no) && $past(ctrl_iso_o, 2), clk_i, por_n)
