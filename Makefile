@@ -20,6 +20,7 @@ TEST_LIST = dv/tests/tests.list
 TEST_TIMEOUT = 300
 MURPHI_MODELS = $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT = 300
+FORMAL_JOBS = $(wildcard dv/formal/*.sby)
 MUTANT_TABLE = dv/mutants/mutants.tsv
 MUTANT_UNITS = dv/mutants/units_enabled
 
@@ -33,6 +34,7 @@ RESETS = rst_ni mem_rst_ni trst_ni
 VERILATOR = verilator
 SLANG = slang
 PYTHON = python3
+SBY = sby
 
 BUILD = build
 SYNTH_OUT = $(BUILD)/synth
@@ -48,7 +50,7 @@ LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
-.PHONY: help ci lint test model-selftest elab mutants model synth check-tools tool-versions
+.PHONY: help ci lint test model-selftest elab mutants model formal synth check-tools tool-versions
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
@@ -58,6 +60,7 @@ help:
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   the enabled rows of $(MUTANT_TABLE)"
 	@echo "make model     the Murphi models in dv/murphi"
+	@echo "make formal    the proofs in dv/formal, logs in $(BUILD)/formal"
 	@echo "make synth     synthesis of the 16-memory build at 64 MHz, reports in $(SYNTH_OUT)"
 	@echo "make check-tools, make tool-versions"
 
@@ -105,6 +108,23 @@ $(MODEL_RUNS): model-%:
 	rumur --output $(BUILD)/model/$*.c $(filter %/$*.m,$(MURPHI_MODELS))
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* | tee $(BUILD)/model/$*.log
+
+# Formal proofs
+# Every job runs even when another fails. A job passes only if its log ends in PASS, so an
+# error, a time-out or an undecided proof fails the target.
+formal:
+	@command -v $(SBY) >/dev/null || { echo "$(SBY) is not on PATH"; exit 1; }
+	@test -n "$(FORMAL_JOBS)" || { echo "no job in dv/formal"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(JOBS) -I {} $(SHELL) -c \
+	  'name=$$(basename {} .sby); start=$$(date +%s); \
+	   $(SBY) -f -d $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; \
+	   status=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -n 1 | cut -c7-); \
+	   printf "%-20s %-8s %4ss\n" $$name "$${status:-ERROR}" $$(( $$(date +%s) - start ))' \
+	  | sort | tee $(BUILD)/formal/summary.txt
+	@if grep -q -v ' PASS ' $(BUILD)/formal/summary.txt; then \
+	  echo "failed: $$(grep -v ' PASS ' $(BUILD)/formal/summary.txt | cut -d ' ' -f 1 | xargs)"; exit 1; \
+	fi
 
 # synthesis
 synth:

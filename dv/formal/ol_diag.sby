@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 4
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-implicit-memories --top ol_diag_formal ol_pkg.sv ol_diag.sv ol_diag_check.sv
+prep -top ol_diag_formal
+
+[files]
+rtl/ol_pkg.sv
+rtl/ol_assert.svh
+rtl/ol_diag.sv
+dv/formal/ol_diag_check.sv

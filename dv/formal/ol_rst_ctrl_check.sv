@@ -1,0 +1,104 @@
+// Formal checker of reset sequencing and isolation, with a proof harness for asynchronous inputs
+
+module ol_rst_ctrl_check (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic mem_rst_ni,
+    input logic ctrl_rst_no,
+    input logic mem_rst_no,
+    input logic ctrl_iso_o,
+    input logic mem_iso_o
+);
+
+  logic powerup_n;
+
+  assign powerup_n = rst_ni || mem_rst_ni;
+
+  // Both inputs low since the last edge, which resets everything at once
+  logic powerup_seen_q;
+
+  always_ff @(posedge clk_i or negedge powerup_n) begin
+    if (!powerup_n) begin
+      powerup_seen_q <= 1'b1;
+    end else begin
+      powerup_seen_q <= 1'b0;
+    end
+  end
+
+  // Outputs at the previous edge
+  logic started_q = 1'b0;
+  logic ctrl_rst_q;
+  logic mem_rst_q;
+  logic ctrl_iso_q;
+  logic mem_iso_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q  <= 1'b1;
+    ctrl_rst_q <= ctrl_rst_no;
+    mem_rst_q  <= mem_rst_no;
+    ctrl_iso_q <= ctrl_iso_o;
+    mem_iso_q  <= mem_iso_o;
+  end
+
+  // Isolation before reset
+  a_ctrl_iso_first: assert property (@(posedge clk_i)
+      !started_q || powerup_seen_q || !ctrl_rst_q || ctrl_rst_no || ctrl_iso_q);
+  a_mem_iso_first: assert property (@(posedge clk_i)
+      !started_q || powerup_seen_q || !mem_rst_q || mem_rst_no || mem_iso_q);
+  a_ctrl_iso_in_reset: assert property (@(posedge clk_i) ctrl_rst_no || ctrl_iso_o);
+  a_mem_iso_in_reset: assert property (@(posedge clk_i) mem_rst_no || mem_iso_o);
+
+  // Release before isolation drops
+  a_ctrl_release_first: assert property (@(posedge clk_i)
+      !started_q || !ctrl_iso_q || ctrl_iso_o || (ctrl_rst_q && ctrl_rst_no));
+  a_mem_release_first: assert property (@(posedge clk_i)
+      !started_q || !mem_iso_q || mem_iso_o || (mem_rst_q && mem_rst_no));
+
+  c_ctrl_alone: cover property (@(posedge clk_i)
+      started_q && ctrl_rst_q && !ctrl_rst_no && mem_rst_no && !powerup_seen_q);
+  c_mem_alone: cover property (@(posedge clk_i)
+      started_q && mem_rst_q && !mem_rst_no && ctrl_rst_no && !powerup_seen_q);
+  c_ctrl_released: cover property (@(posedge clk_i)
+      started_q && ctrl_iso_q && !ctrl_iso_o && !mem_iso_o);
+  c_powerup_mid_run: cover property (@(posedge clk_i)
+      started_q && powerup_seen_q && !ctrl_iso_q && !mem_iso_q);
+
+endmodule
+
+module ol_rst_ctrl_formal (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic mem_rst_ni
+);
+
+  logic ctrl_rst_no;
+  logic mem_rst_no;
+  logic ctrl_iso_o;
+  logic mem_iso_o;
+
+  // Power-up with both inputs low
+  logic initial_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    initial_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (initial_q) begin
+      m_powerup: assume (!rst_ni && !mem_rst_ni);
+    end
+  end
+
+  ol_rst_ctrl u_rst_ctrl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mem_rst_ni (mem_rst_ni),
+      .ctrl_rst_no(ctrl_rst_no),
+      .mem_rst_no (mem_rst_no),
+      .ctrl_iso_o (ctrl_iso_o),
+      .mem_iso_o  (mem_iso_o)
+  );
+
+  ol_rst_ctrl_check u_check (.*);
+
+endmodule

@@ -1,0 +1,18 @@
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top ol_stage_formal ol_pkg.sv ol_stage.sv ol_collar_window.sv ol_collar.sv ol_stage_check.sv
+prep -top ol_stage_formal
+
+[files]
+rtl/ol_pkg.sv
+rtl/ol_assert.svh
+rtl/ol_stage.sv
+rtl/ol_collar_window.sv
+rtl/ol_collar.sv
+dv/formal/ol_stage_check.sv
