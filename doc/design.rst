@@ -171,3 +171,15 @@ The scheduler keeps an analysed bit and the latched overflow flag per memory for
 The repairable bit is ``repairable_o`` of ``ol_bira`` gated with the analysed bit. The analysed
 bits of a group clear in ``ST_START`` of a BIRA run and are set for a batch after its load, or
 after its analysis when nothing is loaded, so an aborted or reset batch shows no result.
+
+Window logic
+------------
+
+``ol_collar_window`` holds the per-word window state, the eight-entry shadow buffer and each
+saved word's physical address, and expands OPEN, SLIDE and CLOSE into one macro access per step.
+The collar keeps the window base itself, so the index of a SLIDE or CLOSE is not used, and the
+index of an OPEN is taken as the physical base. ``test_idle`` stays low while any word is out of
+service. The collar's own restore starts in the cycle either flush (``ctrl_reset_i`` or
+``resync``) is seen, as in the pipeline model, so it can never meet save data in flight
+unnoticed. In service an indexed test operation outside the window stalls the queue and fires an
+assertion, and a claim while a window is open is an assertion error.

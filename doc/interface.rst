@@ -151,7 +151,8 @@ replaces nothing. A spare holds no defined data until it is written (the testben
 start spares at zero).
 
 The macro enable ``mem_men_o`` is high exactly when ``mem_wen_o`` or ``mem_ren_o`` is high, and
-the two are never high together.
+the two are never high together. The address, data and mask outputs carry meaning only while the
+enable is high, and may change in other cycles.
 
 Clocks and resets
 -----------------

@@ -1,7 +1,9 @@
 // Memory collar: owns the single port of one SRAM macro and holds its repair register.
 // In service the functional port passes straight through to the macro. Once claimed, functional
 // requests are refused with an error and test ops from the in-order queue take the port, one per
-// cycle, with reads returned on the next cycle straight from the macro output.
+// cycle, with reads returned on the next cycle straight from the macro output. With an in-field
+// window open in service, the window part serves its words from the shadow buffer and the test
+// side takes the port in cycles without a functional request, or steals one when it has waited.
 
 `include "ol_assert.svh"
 
@@ -62,6 +64,12 @@ module ol_collar
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [COUNT_W-1:0] QUEUE_FULL = COUNT_W'(QUEUE_DEPTH);
 
+  // Port sharing with a window open
+  localparam int unsigned STEAL_LIMIT = 2;
+  localparam int unsigned BLOCKED_W = $clog2(STEAL_LIMIT);
+  localparam int unsigned WAIT_LIMIT = 4;
+  localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
+
   // The physical address is mapped on entry to keep the head-to-macro path short.
   typedef struct packed {
     op_kind_e              kind;
@@ -89,10 +97,46 @@ module ol_collar
   // Functional side
   logic                            func_xfer;
   logic                            func_access;
+  logic                            func_shadow_xfer;
   logic                            func_refuse;
+  logic                            func_hold;
   logic                            rsp_data_q;
+  logic                            rsp_shadow_q;
   logic                            rsp_err_q;
   logic                            rsp_err_read_q;
+
+  // Window part
+  logic                            service;
+  logic                            restoring;
+  logic                            head_hit;
+  logic                            win_ready;
+  logic                            win_macro;
+  logic                            win_last;
+  logic                            win_write;
+  logic         [      ADDR_W-1:0] win_addr;
+  logic         [      DATA_W-1:0] win_wdata;
+  logic                            win_issue;
+  logic                            win_access;
+  logic                            func_wait;
+  logic                            func_shadow;
+  logic         [      DATA_W-1:0] shadow_rdata;
+
+  // Test-side issue in service
+  logic                            head_ready;
+  logic                            head_macro;
+  logic                            head_last;
+  logic                            candidate_ready;
+  logic                            candidate_macro;
+  logic                            issue;
+  logic                            blocked;
+  logic         [   BLOCKED_W-1:0] blocked_q;
+  logic         [   BLOCKED_W-1:0] blocked_d;
+  logic                            steal_q;
+  logic                            steal_d;
+
+  // Macro port fields
+  logic                            func_port;
+  logic                            test_port;
 
   // Test queue
   queue_entry_t [ QUEUE_DEPTH-1:0] queue_q;
@@ -156,18 +200,55 @@ module ol_collar
     end
   end
 
-  // Window logic is not built yet, so no window is ever open.
-  assign window_open = 1'b0;
+  assign service = (mode_q == CM_SERVICE);
+
+  // Window part
+  ol_collar_window #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_window (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .head_valid_i  (head_valid),
+      .head_kind_i   (head.kind),
+      .head_addr_i   (head.addr[ADDR_W-1:0]),
+      .head_hit_o    (head_hit),
+      .op_ready_o    (win_ready),
+      .op_macro_o    (win_macro),
+      .op_last_o     (win_last),
+      .op_write_o    (win_write),
+      .op_addr_o     (win_addr),
+      .op_wdata_o    (win_wdata),
+      .op_issue_i    (win_issue),
+      .func_xfer_i   (func_xfer & service),
+      .func_we_i     (func_we_i),
+      .func_addr_i   (func_addr_i[ADDR_W-1:0]),
+      .func_wdata_i  (func_wdata_i[DATA_W-1:0]),
+      .func_bmask_i  (func_bmask_i[DATA_W-1:0]),
+      .func_wait_o   (func_wait),
+      .func_shadow_o (func_shadow),
+      .shadow_rdata_o(shadow_rdata),
+      .mem_dout_i    (mem_dout_i[DATA_W-1:0]),
+      .open_o        (window_open),
+      .restoring_o   (restoring)
+  );
 
   // Functional port
-  assign func_ready_o = repair_loaded_q;
+  // A request waits for a steal cycle, or while the save data of its word is in flight.
+  assign func_hold = service & (steal_q | (func_req_i & func_wait));
+  assign func_ready_o = repair_loaded_q & ~func_hold;
   assign func_xfer = func_req_i & func_ready_o;
 
   always_comb begin
     func_access = 1'b0;
+    func_shadow_xfer = 1'b0;
     func_refuse = 1'b0;
     unique case (mode_q)
-      CM_SERVICE: func_access = func_xfer;
+      CM_SERVICE: begin
+        func_access = func_xfer & ~func_shadow;
+        func_shadow_xfer = func_xfer & func_shadow;
+      end
       CM_DIRTY: begin
         func_access = func_xfer & func_we_i;
         func_refuse = func_xfer & ~func_we_i;
@@ -179,24 +260,38 @@ module ol_collar
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_data_q     <= 1'b0;
+      rsp_shadow_q   <= 1'b0;
       rsp_err_q      <= 1'b0;
       rsp_err_read_q <= 1'b0;
     end else begin
       rsp_data_q     <= func_access & ~func_we_i;
+      rsp_shadow_q   <= func_shadow_xfer & ~func_we_i;
       rsp_err_q      <= func_refuse;
       rsp_err_read_q <= func_refuse & ~func_we_i;
     end
   end
 
-  assign func_rvalid_o = rsp_data_q | rsp_err_read_q;
+  assign func_rvalid_o = rsp_data_q | rsp_shadow_q | rsp_err_read_q;
   assign func_err_o = rsp_err_q;
-  assign func_rdata_o = rsp_data_q ? (mem_dout_i & DATA_MASK) : '0;
+
+  always_comb begin
+    func_rdata_o = '0;
+    if (rsp_data_q) begin
+      func_rdata_o = mem_dout_i & DATA_MASK;
+    end else if (rsp_shadow_q) begin
+      func_rdata_o = MAX_DATA_W'(shadow_rdata);
+    end
+  end
 
   // Queue entry
+  // Window bases are physical addresses whatever the address mode says.
   always_comb begin
     entry_in.kind = op_i.kind;
     entry_in.in_range = ~|(op_i.index & ~ADDR_MASK);
     entry_in.addr = ol_map_addr(op_i.index, op_i.addr_mode, ADDR_W, COL_W);
+    if (is_window_cmd(op_i.kind)) begin
+      entry_in.addr = op_i.index & ADDR_MASK;
+    end
     entry_in.background = op_i.background;
     entry_in.polarity = op_i.polarity;
   end
@@ -207,21 +302,73 @@ module ol_collar
   assign head_valid = (count_q != '0);
   assign head = queue_q[rd_ptr_q];
 
-  // Test ops take the port only when it is ours, and in service only in a cycle with no
-  // functional request, so the port choice never waits on the test side. A fence needs no
-  // macro access and may leave beside a functional request. Window commands pass in service
-  // because they will issue the save and restore accesses.
+  // In service the head issues only with a window open, and an indexed op only to a word of the
+  // window. A window command leaves with its last macro access.
+  always_comb begin
+    head_ready = 1'b0;
+    head_macro = 1'b0;
+    head_last  = 1'b1;
+    if (is_window_cmd(head.kind)) begin
+      head_ready = win_ready;
+      head_macro = win_macro;
+      head_last  = win_last;
+    end else if (is_indexed(head.kind) && head.in_range) begin
+      head_ready = window_open & head_hit;
+      head_macro = 1'b1;
+    end else begin
+      head_ready = window_open;
+    end
+  end
+
+  // Our own restore replaces the queue head until every word is back in service.
+  always_comb begin
+    if (restoring) begin
+      candidate_ready = win_ready;
+      candidate_macro = win_macro;
+    end else begin
+      candidate_ready = head_valid & ~flush & head_ready;
+      candidate_macro = head_macro;
+    end
+  end
+
+  // Test-side accesses take the macro only in a cycle with no functional request, so the port
+  // choice never waits on the test side, or in the steal cycle when func_ready_o is held low.
+  assign issue = service & candidate_ready & (~candidate_macro | ~func_req_i | steal_q);
+  assign win_issue = issue & (restoring | is_window_cmd(head.kind));
+  assign win_access = win_issue & win_macro;
+
+  // Steal after STEAL_LIMIT blocked cycles
+  assign blocked = service & candidate_ready & candidate_macro & func_req_i & ~steal_q;
+
+  always_comb begin
+    blocked_d = '0;
+    steal_d   = 1'b0;
+    if (blocked) begin
+      if (blocked_q == BLOCKED_W'(STEAL_LIMIT - 1)) begin
+        steal_d = 1'b1;
+      end else begin
+        blocked_d = blocked_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+      steal_q   <= 1'b0;
+    end else begin
+      blocked_q <= blocked_d;
+      steal_q   <= steal_d;
+    end
+  end
+
   always_comb begin
     test_slot = 1'b0;
     if (!flush) begin
       if (owned_q) begin
         test_slot = 1'b1;
-      end else if (mode_q == CM_SERVICE) begin
-        if (head.kind == OP_FENCE) begin
-          test_slot = window_open;
-        end else if (!func_req_i) begin
-          test_slot = window_open | is_window_cmd(head.kind);
-        end
+      end else if (service && !restoring) begin
+        test_slot = issue & head_last;
       end
     end
   end
@@ -278,28 +425,49 @@ module ol_collar
 
   // Macro port
   always_comb begin
-    mem_men_o  = 1'b0;
-    mem_wen_o  = 1'b0;
-    mem_ren_o  = 1'b0;
+    mem_men_o = 1'b0;
+    mem_wen_o = 1'b0;
+    mem_ren_o = 1'b0;
+    if (func_access) begin
+      mem_men_o = 1'b1;
+      mem_wen_o = func_we_i;
+      mem_ren_o = ~func_we_i;
+    end else if (test_access) begin
+      mem_men_o = 1'b1;
+      mem_wen_o = test_write;
+      mem_ren_o = ~test_write;
+    end else if (win_access) begin
+      mem_men_o = 1'b1;
+      mem_wen_o = win_write;
+      mem_ren_o = ~win_write;
+    end
+  end
+
+  // Address, data and mask follow the request whenever the test side cannot have the port, so
+  // the shadow lookup reaches only the enables above. They may change while the macro is idle.
+  assign func_port = func_req_i & ((mode_q == CM_DIRTY) | (service & ~steal_q));
+  assign test_port = ~restoring & is_indexed(head.kind);
+
+  always_comb begin
     mem_addr_o = '0;
     mem_din_o  = '0;
     mem_bm_o   = '0;
-    if (func_access) begin
-      mem_men_o  = 1'b1;
-      mem_wen_o  = func_we_i;
-      mem_ren_o  = ~func_we_i;
+    if (func_port) begin
       mem_addr_o = func_addr_i & ADDR_MASK;
       if (func_we_i) begin
         mem_din_o = func_wdata_i & DATA_MASK;
         mem_bm_o  = func_bmask_i & DATA_MASK;
       end
-    end else if (test_access) begin
-      mem_men_o  = 1'b1;
-      mem_wen_o  = test_write;
-      mem_ren_o  = ~test_write;
-      mem_addr_o = head.addr;
+    end else if (test_port) begin
+      mem_addr_o = head.addr & ADDR_MASK;
       if (test_write) begin
         mem_din_o = test_wdata;
+        mem_bm_o  = DATA_MASK;
+      end
+    end else begin
+      mem_addr_o = MAX_ADDR_W'(win_addr);
+      if (win_write) begin
+        mem_din_o = MAX_DATA_W'(win_wdata);
         mem_bm_o  = DATA_MASK;
       end
     end
@@ -343,7 +511,7 @@ module ol_collar
     stat_o = '0;
     stat_o.mode = mode_q;
     stat_o.owned = owned_q;
-    stat_o.test_idle = ~head_valid & ~beat_read_q & ~beat_fence_q;
+    stat_o.test_idle = ~head_valid & ~beat_read_q & ~beat_fence_q & ~window_open;
     stat_o.window_open = window_open;
     stat_o.repair_loaded = repair_loaded_q;
     stat_o.refused = rsp_err_q;
@@ -355,16 +523,46 @@ module ol_collar
   assign count_by_credit = count_q + COUNT_W'(enqueue) - COUNT_W'(ret_o.credit);
   assign issue_with_beat = dequeue & (head.kind inside {OP_READ, OP_READ_RAW, OP_FENCE});
 
+  // Cycles a request in service has been held with func_ready_o low
+  logic               func_waiting;
+  logic [ WAIT_W-1:0] func_wait_q;
+  assign func_waiting = service & repair_loaded_q & func_req_i & ~func_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      func_wait_q <= '0;
+    end else if (!func_waiting) begin
+      func_wait_q <= '0;
+    end else if (func_wait_q != WAIT_W'(WAIT_LIMIT)) begin
+      func_wait_q <= func_wait_q + 1'b1;
+    end
+  end
+
   logic unused_inputs;
   assign unused_inputs = ^{op_i.element, op_i.step, chain_i.data};
 
   // Ownership
-  `OL_ASSERT(a_port_exclusive, !(func_access && test_access), clk_i, rst_ni)
-  `OL_ASSERT(a_test_owned, test_access |-> owned_q && mode_q == CM_CLAIMED, clk_i, rst_ni)
+  `OL_ASSERT(a_port_exclusive, !(func_access && (test_access || win_access)), clk_i, rst_ni)
+  `OL_ASSERT(a_port_window, win_access |-> !test_access && service, clk_i, rst_ni)
+  `OL_ASSERT(a_fields_func, func_access |-> func_port, clk_i, rst_ni)
+  `OL_ASSERT(a_fields_test, test_access |-> !func_port && test_port, clk_i, rst_ni)
+  `OL_ASSERT(a_fields_window, win_access |-> !func_port && !test_port, clk_i, rst_ni)
+  `OL_ASSERT(a_test_owned, test_access |-> (owned_q && mode_q == CM_CLAIMED) || service, clk_i,
+             rst_ni)
   `OL_ASSERT(a_owned_claimed, owned_q |-> mode_q == CM_CLAIMED, clk_i, rst_ni)
 
-  // Window commands are dropped with their credit until the window logic exists.
-  `OL_ASSERT(a_window_unsupported, !(enqueue && is_window_cmd(op_i.kind)), clk_i, rst_ni)
+  // Window
+  `OL_ASSERT(a_window_in_service, enqueue && is_window_cmd(op_i.kind) |-> service, clk_i, rst_ni)
+  `OL_ASSERT(a_window_claim, ctrl_i.claim |-> !window_open, clk_i, rst_ni)
+  `OL_ASSERT(a_window_only_service, window_open |-> service, clk_i, rst_ni)
+  `OL_ASSERT(a_test_redirected, test_access && service |-> head_hit, clk_i, rst_ni)
+  `OL_ASSERT(a_test_in_window, head_valid && !flush && !restoring && service && window_open &&
+             is_indexed(head.kind) && head.in_range |-> head_hit, clk_i, rst_ni)
+  `OL_ASSERT(a_macro_free_issue, issue && candidate_macro |-> !func_req_i || steal_q, clk_i,
+             rst_ni)
+  `OL_ASSERT(a_steal_holds, steal_q && service |-> !func_ready_o, clk_i, rst_ni)
+  `OL_ASSERT(a_func_wait, func_waiting |-> func_wait_q < WAIT_W'(WAIT_LIMIT), clk_i, rst_ni)
+  `OL_ASSERT(a_shadow_in_service, func_shadow_xfer |-> service && window_open, clk_i, rst_ni)
 
   // Queue and credits
   `OL_ASSERT(a_queue_overflow, enqueue |-> count_q < QUEUE_FULL || dequeue, clk_i, rst_ni)
@@ -393,6 +591,12 @@ module ol_collar
   `OL_ASSERT_KNOWN(a_stat_known, stat_o, clk_i, rst_ni)
 
   `OL_COVER(c_claim_under_read, ctrl_i.claim && func_access && !func_we_i, clk_i, rst_ni)
+  `OL_COVER(c_steal_window, steal_q && win_access, clk_i, rst_ni)
+  `OL_COVER(c_steal_test, steal_q && test_access, clk_i, rst_ni)
+  `OL_COVER(c_wait_save_data, func_req_i && func_wait, clk_i, rst_ni)
+  `OL_COVER(c_wait_two, func_waiting && func_wait_q == WAIT_W'(1), clk_i, rst_ni)
+  `OL_COVER(c_fence_beside_func, dequeue && head.kind == OP_FENCE && func_xfer, clk_i, rst_ni)
+  `OL_COVER(c_shadow_read, func_shadow_xfer && !func_we_i, clk_i, rst_ni)
   `OL_COVER(c_queue_full, count_q == QUEUE_FULL, clk_i, rst_ni)
   `OL_COVER(c_index_dropped, dequeue && is_indexed(head.kind) && !head.in_range, clk_i, rst_ni)
 

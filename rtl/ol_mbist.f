@@ -15,6 +15,7 @@ ol_resp.sv
 ol_diag.sv
 ol_bira.sv
 ol_repair.sv
+ol_collar_window.sv
 ol_collar.sv
 ol_retain.sv
 ol_mbist.sv

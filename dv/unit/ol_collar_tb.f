@@ -1,0 +1,2 @@
+../tb/ol_mem_model.sv
+ol_collar_tb.sv

@@ -1,0 +1,983 @@
+// Unit testbench of the memory collar with in-field windows
+
+module ol_collar_tb;
+  import ol_pkg::*;
+
+  // Collars under test, each with its own macro, selected by the test name or +mem=N
+  localparam int unsigned NUM_DUTS = 3;
+  localparam int unsigned DUT_MEMS[NUM_DUTS] = '{1, 0, 2};
+  localparam string DUT_NAMES[NUM_DUTS] = '{"256x8", "4096x32", "8192x64"};
+
+  localparam realtime CLK_HALF = 7.8125ns;
+  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  localparam longint STALL_CYCLES = 20_000;
+  localparam int unsigned WAIT_LIMIT = 4;
+  localparam int unsigned IDLE_TIMEOUT = 2_000;
+  localparam int unsigned MAX_WORDS = 1 << MAX_ADDR_W;
+
+  typedef struct packed {
+    logic                  ready;
+    logic                  rvalid;
+    logic                  err;
+    logic [MAX_DATA_W-1:0] rdata;
+    logic                  men;
+    logic                  wen;
+    logic                  ren;
+    logic [MAX_ADDR_W-1:0] addr;
+    logic [MAX_DATA_W-1:0] din;
+    logic [MAX_DATA_W-1:0] bm;
+    collar_ret_t           ret_collar;
+    collar_ret_t           ret_engine;
+    collar_stat_t          stat;
+  } dut_out_t;
+
+  typedef struct {
+    bit                    fence;
+    logic [MAX_DATA_W-1:0] data;
+  } beat_t;
+
+  // Stimulus, shared by every collar and taken only by the selected one
+  logic                        clk;
+  logic                        rst_n;
+  logic                        ctrl_reset;
+  logic                        func_req;
+  logic                        func_we;
+  logic       [MAX_ADDR_W-1:0] func_addr;
+  logic       [MAX_DATA_W-1:0] func_wdata;
+  logic       [MAX_DATA_W-1:0] func_bmask;
+  test_op_t                    engine_op;
+  collar_ctrl_t                ctrl;
+  logic                        chain_update;
+  int unsigned                 dut_sel;
+
+  dut_out_t                    dut_out            [NUM_DUTS];
+  dut_out_t                    sel;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF) clk = ~clk;
+  end
+
+  for (genvar k = 0; k < NUM_DUTS; k++) begin : g_dut
+    localparam int unsigned MEM = DUT_MEMS[k];
+    localparam geom_t G = GEOM_MIXED[MEM];
+    localparam int unsigned REQ_STAGES = int'(G.req_stages);
+    localparam int unsigned RSP_STAGES = int'(G.rsp_stages);
+
+    logic                             active;
+    logic                             rst_local;
+    logic                             stage_clear;
+    test_op_t                         op_sent;
+    test_op_t    [              1:0] req_q;
+    test_op_t                         op_collar;
+    collar_ret_t [              1:0] rsp_q;
+    collar_ret_t                      ret_collar;
+    collar_stat_t                     stat;
+    repair_t                          repair;
+    logic                             chain_out;
+    logic        [MAX_DATA_W-1:0]     dout;
+
+    assign active = (dut_sel == k);
+    assign rst_local = rst_n & active;
+    assign stage_clear = ~rst_local | ctrl_reset | ctrl.resync;
+    assign op_sent = active ? engine_op : '0;
+
+    // Request and return stages
+    always @(posedge clk) begin
+      if (stage_clear) begin
+        req_q <= '0;
+        rsp_q <= '0;
+      end else begin
+        req_q <= {req_q[0], op_sent};
+        rsp_q <= {rsp_q[0], ret_collar};
+      end
+    end
+
+    assign op_collar = (REQ_STAGES == 0) ? op_sent : req_q[REQ_STAGES-1];
+
+    ol_collar #(
+        .MEM_INDEX(MEM),
+        .GEOM     (G)
+    ) u_collar (
+        .clk_i         (clk),
+        .rst_ni        (rst_local),
+        .ctrl_reset_i  (ctrl_reset & active),
+        .func_req_i    (func_req & active),
+        .func_we_i     (func_we),
+        .func_addr_i   (func_addr),
+        .func_wdata_i  (func_wdata),
+        .func_bmask_i  (func_bmask),
+        .func_ready_o  (dut_out[k].ready),
+        .func_rvalid_o (dut_out[k].rvalid),
+        .func_err_o    (dut_out[k].err),
+        .func_rdata_o  (dut_out[k].rdata),
+        .mem_men_o     (dut_out[k].men),
+        .mem_wen_o     (dut_out[k].wen),
+        .mem_ren_o     (dut_out[k].ren),
+        .mem_addr_o    (dut_out[k].addr),
+        .mem_din_o     (dut_out[k].din),
+        .mem_bm_o      (dut_out[k].bm),
+        .mem_dout_i    (dout),
+        .mem_repair_o  (repair),
+        .op_i          (op_collar),
+        .ret_o         (ret_collar),
+        .ctrl_i        (active ? ctrl : '0),
+        .stat_o        (stat),
+        .chain_i       ('0),
+        .chain_data_i  (1'b0),
+        .chain_data_o  (chain_out),
+        .chain_update_i(chain_update & active)
+    );
+
+    ol_mem_model #(
+        .MEM_INDEX(MEM),
+        .ADDR_BITS(int'(G.addr_bits)),
+        .WIDTH    (int'(G.data_width)),
+        .COL_BITS (int'(G.col_bits))
+    ) u_mem (
+        .clk_i       (clk),
+        .men_i       (dut_out[k].men),
+        .wen_i       (dut_out[k].wen),
+        .ren_i       (dut_out[k].ren),
+        .addr_i      (dut_out[k].addr),
+        .din_i       (dut_out[k].din),
+        .bm_i        (dut_out[k].bm),
+        .dout_o      (dout),
+        .rep_row_en_i({repair.row1_en, repair.row0_en}),
+        .rep_row_i   ({repair.row1, repair.row0}),
+        .rep_io_en_i (repair.io_en),
+        .rep_io_i    (repair.io_idx)
+    );
+
+    assign dut_out[k].ret_collar = ret_collar;
+    assign dut_out[k].ret_engine = (RSP_STAGES == 0) ? ret_collar : rsp_q[RSP_STAGES-1];
+    assign dut_out[k].stat = stat;
+  end
+
+  assign sel = dut_out[dut_sel];
+
+  // Result
+  string       test_name;
+  int unsigned seed;
+  bit          failed;
+  longint      cycle;
+
+  function automatic void fail(input string reason);
+    if (!failed) begin
+      failed = 1'b1;
+      $error("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    end
+    $finish;
+  endfunction
+
+  // Random numbers from the seed alone, the same in every simulator
+  logic [63:0] rng_state;
+
+  function automatic logic [63:0] rand64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rand_below(input int unsigned limit);
+    return int'(rand64() % 64'(limit));
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return rand_below(100) < percent;
+  endfunction
+
+  // Geometry of the selected collar
+  int unsigned addr_bits;
+  int unsigned data_width;
+  int unsigned col_bits;
+  int unsigned words;
+  int unsigned mem_index;
+  logic [MAX_DATA_W-1:0] data_mask;
+
+  // Background word as the specification's table gives it
+  function automatic logic [MAX_DATA_W-1:0] pattern(input bg_e background, input logic polarity,
+                                                    input int unsigned addr);
+    logic [MAX_DATA_W-1:0] word;
+    logic row0;
+    logic col0;
+    row0 = addr[col_bits];
+    col0 = addr[0];
+    word = '0;
+    for (int unsigned i = 0; i < data_width; i++) begin
+      case (background)
+        BG_SOLID: word[i] = 1'b0;
+        BG_CHECKER: word[i] = row0 ^ col0 ^ i[0];
+        BG_ROW_STRIPE: word[i] = row0;
+        default: word[i] = col0 ^ i[0];
+      endcase
+      word[i] = word[i] ^ polarity;
+    end
+    return word;
+  endfunction
+
+  // Physical address of a row-fast index
+  function automatic int unsigned row_fast(input int unsigned index);
+    int unsigned row_w;
+    row_w = addr_bits - col_bits;
+    return ((index & ((1 << row_w) - 1)) << col_bits) | (index >> row_w);
+  endfunction
+
+  // Backdoor of the selected macro
+  function automatic void mem_poke(input int unsigned addr, input logic [MAX_DATA_W-1:0] data);
+    case (dut_sel)
+      0: g_dut[0].u_mem.poke(int'(addr), data);
+      1: g_dut[1].u_mem.poke(int'(addr), data);
+      default: g_dut[2].u_mem.poke(int'(addr), data);
+    endcase
+  endfunction
+
+  function automatic logic [MAX_DATA_W-1:0] mem_peek(input int unsigned addr);
+    case (dut_sel)
+      0: return g_dut[0].u_mem.peek(int'(addr));
+      1: return g_dut[1].u_mem.peek(int'(addr));
+      default: return g_dut[2].u_mem.peek(int'(addr));
+    endcase
+  endfunction
+
+  // Scoreboard: last functional write per address and the bits it has defined
+  logic [MAX_DATA_W-1:0] last_write [MAX_WORDS];
+  logic [MAX_DATA_W-1:0] known_bits[MAX_WORDS];
+
+  function automatic void forget_all();
+    for (int unsigned addr = 0; addr < MAX_WORDS; addr++) begin
+      known_bits[addr] = '0;
+    end
+  endfunction
+
+  function automatic void check_memory(input string where);
+    for (int unsigned addr = 0; addr < words; addr++) begin
+      logic [MAX_DATA_W-1:0] diff;
+      diff = (mem_peek(addr) ^ last_write[addr]) & known_bits[addr];
+      if (diff != '0) begin
+        fail($sformatf("%s: macro word 0x%0h is 0x%0h, last functional write 0x%0h (known 0x%0h)",
+                       where, addr, mem_peek(addr), last_write[addr], known_bits[addr]));
+      end
+    end
+  endfunction
+
+  // Controller side model
+  collar_mode_e tb_mode;
+  bit           tb_loaded;
+  bit           traffic_on;
+  int unsigned  load_pct;
+  int unsigned  window_pct;
+
+  // Span of addresses that may be redirected, from the engine's own commands
+  bit           span_valid;
+  int unsigned  span_lo;
+  int unsigned  span_hi;
+
+  // Engine
+  int unsigned  credits;
+  beat_t        expect_q[$];
+  bit           engine_stop;
+  bit           walk_active;
+  longint       last_progress;
+  logic [MAX_DATA_W-1:0] test_data [MAX_WORDS];
+
+  // Statistics
+  int unsigned  max_wait;
+  longint       steals;
+  longint       shadow_xfers;
+  longint       func_xfers;
+  longint       read_checks;
+  longint       beat_checks;
+  longint       windows_done;
+  int unsigned  resets_open;
+
+  // Functional request, held until accepted
+  bit                    req_active;
+  logic                  req_we;
+  logic [MAX_ADDR_W-1:0] req_addr;
+  logic [MAX_DATA_W-1:0] req_wdata;
+  logic [MAX_DATA_W-1:0] req_bmask;
+
+  function automatic int unsigned traffic_addr();
+    if (span_valid && chance(window_pct)) begin
+      int unsigned lo;
+      int unsigned hi;
+      lo = (span_lo >= 4) ? span_lo - 4 : 0;
+      hi = (span_hi + 4 <= words) ? span_hi + 4 : words;
+      return lo + rand_below(hi - lo);
+    end
+    return rand_below(words);
+  endfunction
+
+  always @(negedge clk) begin
+    if (!req_active && traffic_on && chance(load_pct)) begin
+      req_active = 1'b1;
+      req_we = rand64() % 2 == 0;
+      // Bits above the memory's address size are ignored, so they get noise.
+      req_addr = MAX_ADDR_W'(traffic_addr()) | (MAX_ADDR_W'(rand64()) & ~MAX_ADDR_W'(words - 1));
+      req_wdata = rand64();
+      req_bmask = chance(50) ? '1 : rand64();
+    end
+    func_req = req_active;
+    func_we = req_we;
+    func_addr = req_addr;
+    func_wdata = req_wdata;
+    func_bmask = req_bmask;
+  end
+
+  // Monitor
+  bit                    rsp_read_q;
+  bit                    rsp_err_q;
+  bit                    rsp_refused_read_q;
+  logic [MAX_DATA_W-1:0] rsp_expect_q;
+  logic [MAX_DATA_W-1:0] rsp_known_q;
+  int unsigned           wait_count;
+
+  function automatic bit in_span(input int unsigned addr);
+    return span_valid && addr >= span_lo && addr < span_hi;
+  endfunction
+
+  always @(posedge clk) begin
+    bit xfer;
+    int unsigned addr;
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      fail("watchdog");
+    end
+    if (walk_active && cycle - last_progress > STALL_CYCLES) begin
+      fail("window walk makes no progress");
+    end
+
+    if (!rst_n) begin
+      rsp_read_q = 1'b0;
+      rsp_err_q = 1'b0;
+      rsp_refused_read_q = 1'b0;
+      wait_count = 0;
+      req_active = 1'b0;
+    end else begin
+      // Responses to the last cycle's transfer
+      if (sel.rvalid !== (rsp_read_q || rsp_refused_read_q)) begin
+        fail($sformatf("func_rvalid_o is %b", sel.rvalid));
+      end
+      if (sel.err !== rsp_err_q) begin
+        fail($sformatf("func_err_o is %b", sel.err));
+      end
+      if (rsp_read_q) begin
+        read_checks++;
+        if (((sel.rdata ^ rsp_expect_q) & rsp_known_q) != '0 ||
+            (sel.rdata & ~data_mask) != '0) begin
+          fail($sformatf("functional read returns 0x%0h, expected 0x%0h (known 0x%0h)", sel.rdata,
+                         rsp_expect_q, rsp_known_q));
+        end
+      end
+      if (rsp_refused_read_q && sel.rdata != '0) begin
+        fail("refused read returns data");
+      end
+      rsp_read_q = 1'b0;
+      rsp_err_q = 1'b0;
+      rsp_refused_read_q = 1'b0;
+
+      // Ready as the mode and the repair allow
+      if (!tb_loaded && sel.ready) begin
+        fail("func_ready_o high before the repair is loaded");
+      end
+      if (tb_loaded && tb_mode != CM_SERVICE && !sel.ready) begin
+        fail("func_ready_o low outside service");
+      end
+
+      // This cycle's transfer
+      xfer = func_req && sel.ready;
+      addr = int'(func_addr) & (words - 1);
+      if (xfer) begin
+        func_xfers++;
+        req_active = 1'b0;
+        wait_count = 0;
+        if (tb_mode == CM_CLAIMED || (tb_mode == CM_DIRTY && !func_we)) begin
+          rsp_err_q = 1'b1;
+          rsp_refused_read_q = !func_we;
+        end else begin
+          if (sel.men) begin
+            if (sel.wen !== func_we || sel.ren !== !func_we || sel.addr !== MAX_ADDR_W'(addr) ||
+                (func_we && (sel.din !== (func_wdata & data_mask) ||
+                             sel.bm !== (func_bmask & data_mask)))) begin
+              fail("macro access differs from the accepted functional request");
+            end
+          end else begin
+            shadow_xfers++;
+            if (tb_mode != CM_SERVICE || !in_span(addr)) begin
+              fail($sformatf("transfer to 0x%0h served without the macro outside the window",
+                             addr));
+            end
+          end
+          if (func_we) begin
+            last_write[addr] = (last_write[addr] & ~func_bmask) | (func_wdata & func_bmask);
+            known_bits[addr] = known_bits[addr] | (func_bmask & data_mask);
+          end else begin
+            rsp_read_q = 1'b1;
+            rsp_expect_q = last_write[addr];
+            rsp_known_q = known_bits[addr];
+          end
+        end
+      end else if (func_req && tb_loaded && tb_mode == CM_SERVICE) begin
+        wait_count++;
+        if (wait_count > max_wait) begin
+          max_wait = wait_count;
+        end
+        if (wait_count > WAIT_LIMIT) begin
+          fail($sformatf("functional request waits %0d cycles", wait_count));
+        end
+      end else begin
+        wait_count = 0;
+      end
+
+      // Test-side macro accesses in service stay in the window
+      if (sel.men && !xfer && tb_mode == CM_SERVICE) begin
+        if (!in_span(int'(sel.addr))) begin
+          fail($sformatf("test-side access to 0x%0h outside the window", sel.addr));
+        end
+        if (func_req) begin
+          steals++;
+        end
+      end
+
+      // Return path at the collar and at the engine
+      if ((ctrl_reset || ctrl.resync) && (sel.ret_collar.credit || sel.ret_collar.valid)) begin
+        fail("credit or beat while the controller is in reset or resynchronizes");
+      end
+      if (sel.stat.test_idle && sel.stat.window_open) begin
+        fail("test_idle with a window open");
+      end
+      // The engine drops everything in flight while it is reset.
+      if (sel.ret_engine.credit && !engine_stop) begin
+        credits++;
+        last_progress = cycle;
+        if (credits > QUEUE_DEPTH) begin
+          fail("more credits than the queue depth");
+        end
+      end
+      if (sel.ret_engine.valid && !engine_stop) begin
+        beat_t beat;
+        last_progress = cycle;
+        if (expect_q.size() == 0) begin
+          fail("return beat without an op");
+        end
+        beat = expect_q.pop_front();
+        beat_checks++;
+        if (sel.ret_engine.fence != beat.fence) begin
+          fail($sformatf("beat fence flag %b, expected %b", sel.ret_engine.fence, beat.fence));
+        end
+        if (!beat.fence && sel.ret_engine.data !== (beat.data & data_mask)) begin
+          fail($sformatf("test read returns 0x%0h, expected 0x%0h", sel.ret_engine.data,
+                         beat.data));
+        end
+      end
+
+      // Mode and repair, as the controller drives them
+      if (chain_update) begin
+        tb_loaded = 1'b1;
+      end
+      unique case (tb_mode)
+        CM_SERVICE: if (ctrl.claim) tb_mode = CM_CLAIMED;
+        CM_CLAIMED: if (ctrl.finish) tb_mode = CM_DIRTY;
+        default: begin
+          if (ctrl.claim) begin
+            tb_mode = CM_CLAIMED;
+          end else if (ctrl.release_svc) begin
+            tb_mode = CM_SERVICE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Engine
+  function automatic test_op_t make_op(input op_kind_e kind, input int unsigned index,
+                                       input addr_mode_e addr_mode, input bg_e background,
+                                       input logic polarity);
+    test_op_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.kind = kind;
+    op.index = MAX_ADDR_W'(index);
+    op.addr_mode = addr_mode;
+    op.background = background;
+    op.polarity = polarity;
+    op.element = ELEM_W'(rand64());
+    op.step = STEP_W'(rand64());
+    op.mask = MAX_MEMS'(1) << mem_index;
+    // Bits of other memories are set at random and change nothing here.
+    op.mask |= MAX_MEMS'(rand64());
+    return op;
+  endfunction
+
+  task automatic send(input test_op_t op, input bit counted, input logic [MAX_DATA_W-1:0] data);
+    while (counted && credits == 0 && !engine_stop) begin
+      @(negedge clk);
+    end
+    if (engine_stop) begin
+      return;
+    end
+    engine_op = op;
+    last_progress = cycle;
+    if (counted) begin
+      credits--;
+      if (op.kind == OP_FENCE) begin
+        expect_q.push_back('{fence: 1'b1, data: '0});
+      end else if (op.kind inside {OP_READ, OP_READ_RAW} && int'(op.index) < words) begin
+        expect_q.push_back('{fence: 1'b0, data: data});
+      end
+    end
+    @(negedge clk);
+    engine_op = '0;
+  endtask
+
+  task automatic send_write(input int unsigned addr, input bg_e background, input logic polarity);
+    send(make_op(OP_WRITE, addr, ADDR_COL_FAST, background, polarity), 1'b1, '0);
+    test_data[addr] = pattern(background, polarity, addr);
+  endtask
+
+  task automatic send_read(input int unsigned addr);
+    send(make_op(chance(80) ? OP_READ : OP_READ_RAW, addr, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1,
+         test_data[addr]);
+  endtask
+
+  task automatic wait_returns();
+    while (!engine_stop && (expect_q.size() != 0 || credits != QUEUE_DEPTH)) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic send_fence();
+    send(make_op(OP_FENCE, 0, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+    wait_returns();
+  endtask
+
+  // Elements of one window: the staying words hold the last window's writes.
+  task automatic window_elements(input int unsigned base, input bit first);
+    bg_e background;
+    logic polarity;
+    background = bg_e'(rand_below(4));
+    polarity = rand64() % 2 == 0;
+    if (!first) begin
+      for (int unsigned k = 0; k < WIN_WORDS - WIN_SLIDE; k++) begin
+        send_read(base + k);
+      end
+    end
+    for (int unsigned k = 0; k < WIN_WORDS; k++) begin
+      send_write(base + k, background, polarity);
+    end
+    for (int unsigned k = 0; k < WIN_WORDS; k++) begin
+      send_read(base + k);
+      send_write(base + k, background, !polarity);
+    end
+    for (int unsigned k = WIN_WORDS; k > 0; k--) begin
+      send_read(base + k - 1);
+    end
+  endtask
+
+  // Window walk over at most max_windows windows (0 for the rest of the memory)
+  task automatic window_walk_from(input int unsigned first_base, input int unsigned max_windows);
+    int unsigned base;
+    int unsigned last_base;
+    last_base = words - WIN_WORDS;
+    if (max_windows > 0 && first_base + (max_windows - 1) * WIN_SLIDE < last_base) begin
+      last_base = first_base + (max_windows - 1) * WIN_SLIDE;
+    end
+    walk_active = 1'b1;
+    last_progress = cycle;
+    base = first_base;
+    span_lo = base;
+    span_hi = base + WIN_WORDS;
+    span_valid = 1'b1;
+    // The base is a physical address in either address mode.
+    send(make_op(OP_WIN_OPEN, base, addr_mode_e'(rand64() % 2), BG_SOLID, 1'b0), 1'b1, '0);
+    forever begin
+      window_elements(base, base == first_base);
+      send_fence();
+      if (engine_stop) begin
+        break;
+      end
+      span_lo = base;
+      windows_done++;
+      if (base >= last_base) begin
+        send(make_op(OP_WIN_CLOSE, base, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+        break;
+      end
+      span_hi = base + WIN_WORDS + WIN_SLIDE;
+      send(make_op(OP_WIN_SLIDE, base + WIN_SLIDE, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+      base += WIN_SLIDE;
+    end
+    if (!engine_stop) begin
+      wait_returns();
+      wait_idle("close");
+      span_valid = 1'b0;
+      check_memory("after the close");
+    end
+    walk_active = 1'b0;
+  endtask
+
+  task automatic window_walk(input int unsigned max_windows);
+    window_walk_from(0, max_windows);
+  endtask
+
+  task automatic wait_idle(input string where);
+    int unsigned waited;
+    waited = 0;
+    while (!sel.stat.test_idle) begin
+      @(negedge clk);
+      waited++;
+      if (waited > IDLE_TIMEOUT) begin
+        fail($sformatf("no test_idle after the %s", where));
+      end
+    end
+    if (sel.stat.window_open) begin
+      fail($sformatf("window still open after the %s", where));
+    end
+  endtask
+
+  // Controller resynchronization after either reset
+  task automatic resync();
+    ctrl.resync = 1'b1;
+    repeat (RESYNC_CYCLES) @(negedge clk);
+    ctrl.resync = 1'b0;
+    credits = QUEUE_DEPTH;
+    expect_q.delete();
+  endtask
+
+  task automatic load_repair();
+    chain_update = 1'b1;
+    @(negedge clk);
+    chain_update = 1'b0;
+  endtask
+
+  task automatic pulse(input int unsigned which);
+    case (which)
+      0: ctrl.claim = 1'b1;
+      1: ctrl.finish = 1'b1;
+      default: ctrl.release_svc = 1'b1;
+    endcase
+    @(negedge clk);
+    ctrl.claim = 1'b0;
+    ctrl.finish = 1'b0;
+    ctrl.release_svc = 1'b0;
+  endtask
+
+  // Controller reset alone: the collar restores the window on its own.
+  task automatic controller_reset();
+    engine_stop = 1'b1;
+    resets_open += sel.stat.window_open;
+    ctrl_reset = 1'b1;
+    expect_q.delete();
+    repeat (1 + rand_below(6)) @(negedge clk);
+    ctrl_reset = 1'b0;
+    resync();
+    wait_idle("controller reset");
+    span_valid = 1'b0;
+    check_memory("after the own restore");
+    engine_stop = 1'b0;
+  endtask
+
+  // Collar reset alone: the window is dropped and functional data is void.
+  task automatic collar_reset();
+    engine_stop = 1'b1;
+    resets_open += sel.stat.window_open;
+    repeat (rand_below(14)) #1ns;
+    rst_n = 1'b0;
+    forget_all();
+    tb_loaded = 1'b0;
+    tb_mode = CM_SERVICE;
+    span_valid = 1'b0;
+    expect_q.delete();
+    @(posedge clk);
+    if (sel.stat.window_open || sel.ready) begin
+      fail("collar reset leaves the window open or ready high");
+    end
+    repeat (1 + rand_below(4)) @(negedge clk);
+    rst_n = 1'b1;
+    resync();
+    repeat (rand_below(20)) @(negedge clk);
+    load_repair();
+    engine_stop = 1'b0;
+  endtask
+
+  // A walk cut short by one of the resets
+  task automatic walk_with_reset(input bit memory_side, input int unsigned max_windows,
+                                 input int unsigned cut);
+    bit done;
+    done = 1'b0;
+    fork
+      begin
+        window_walk(max_windows);
+        done = 1'b1;
+      end
+      begin
+        repeat (cut) begin
+          if (!done) @(negedge clk);
+        end
+        if (!done) begin
+          if (memory_side) begin
+            collar_reset();
+          end else begin
+            controller_reset();
+          end
+        end
+      end
+    join
+  endtask
+
+  // Tests
+  function automatic int unsigned walk_windows(input int unsigned fallback);
+    int unsigned value;
+    if ($value$plusargs("windows=%d", value)) begin
+      return value;
+    end
+    return fallback;
+  endfunction
+
+  // A full walk, then short walks from other bases as a repair window would open them
+  task automatic test_window_walk();
+    window_walk(walk_windows(0));
+    for (int unsigned n = 0; n < 4; n++) begin
+      window_walk_from(WIN_SLIDE * (1 + rand_below(words / WIN_SLIDE - 2)), 1 + rand_below(3));
+    end
+  endtask
+
+  task automatic test_window_busy();
+    load_pct = 100;
+    window_pct = 75;
+    window_walk(walk_windows(words > 1024 ? 64 : 0));
+    if (steals == 0) begin
+      fail("no steal under continuous traffic");
+    end
+
+    // The own restore steals its cycles too.
+    for (int unsigned episode = 0; episode < 4; episode++) begin
+      walk_with_reset(1'b0, 0, 20 + rand_below(600));
+    end
+    if (resets_open == 0) begin
+      fail("no controller reset met an open window");
+    end
+  endtask
+
+  // Every offset around the open, where save data is in flight, then random points
+  task automatic test_window_rst(input bit memory_side);
+    for (int unsigned load = 0; load <= 100; load += 50) begin
+      for (int unsigned offset = 0; offset < 16; offset++) begin
+        load_pct = load;
+        walk_with_reset(memory_side, 2, offset);
+      end
+    end
+    for (int unsigned episode = 0; episode < 8; episode++) begin
+      load_pct = chance(50) ? 100 : 50;
+      walk_with_reset(memory_side, 0, 20 + rand_below((episode < 4) ? 400 : 4_000));
+    end
+    if (resets_open < 8) begin
+      fail($sformatf("only %0d resets met an open window", resets_open));
+    end
+    load_pct = 50;
+    window_walk(walk_windows(words > 1024 ? 32 : 0));
+  endtask
+
+  // Claim, test ops, finish, dirty traffic and release, as before the windows
+  task automatic test_offline_regress();
+    int unsigned written[$];
+    for (int unsigned round = 0; round < 3; round++) begin
+      written.delete();
+      load_pct = round == 2 ? 100 : 50;
+      pulse(0);
+      repeat (2) @(negedge clk);
+      if (!sel.stat.owned) begin
+        fail("not owned two cycles after the claim");
+      end
+      for (int unsigned n = 0; n < 200; n++) begin
+        int unsigned index;
+        int unsigned addr;
+        addr_mode_e addr_mode;
+        bg_e background;
+        logic polarity;
+        index = rand_below(chance(5) ? MAX_WORDS : words);
+        addr_mode = addr_mode_e'(rand64() % 2);
+        addr = (addr_mode == ADDR_ROW_FAST && index < words) ? row_fast(index) : index;
+        background = bg_e'(rand_below(4));
+        polarity = rand64() % 2 == 0;
+        if (chance(5)) begin
+          // An op for other memories only
+          test_op_t other;
+          other = make_op(OP_WRITE, index, addr_mode, background, polarity);
+          other.mask[mem_index] = 1'b0;
+          send(other, 1'b0, '0);
+        end else if (chance(50) || written.size() == 0) begin
+          send(make_op(OP_WRITE, index, addr_mode, background, polarity), 1'b1, '0);
+          if (index < words) begin
+            test_data[addr] = pattern(background, polarity, addr);
+            known_bits[addr] = '0;
+            written.push_back(addr);
+          end
+        end else begin
+          addr = written[rand_below(written.size())];
+          // Reads name the word through either address mode.
+          if (chance(50)) begin
+            send(make_op(OP_READ, addr, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, test_data[addr]);
+          end else begin
+            int unsigned row_w;
+            row_w = addr_bits - col_bits;
+            index = ((addr & ((1 << col_bits) - 1)) << row_w) | (addr >> col_bits);
+            send(make_op(OP_READ, index, ADDR_ROW_FAST, BG_SOLID, 1'b0), 1'b1, test_data[addr]);
+          end
+        end
+      end
+      send_fence();
+      foreach (written[i]) begin
+        if (mem_peek(written[i]) !== test_data[written[i]]) begin
+          fail($sformatf("test write missing at 0x%0h", written[i]));
+        end
+      end
+      pulse(1);
+      repeat (200) @(negedge clk);
+      if (round == 1) begin
+        // A claim of a dirty memory
+        pulse(0);
+        repeat (20) @(negedge clk);
+        pulse(1);
+        repeat (20) @(negedge clk);
+      end
+      pulse(2);
+      repeat (200) @(negedge clk);
+      check_memory("after the release");
+    end
+  endtask
+
+  // Main
+  initial begin
+    int unsigned value;
+    bit chosen;
+
+    failed = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
+    ctrl_reset = 1'b0;
+    engine_op = '0;
+    ctrl = '0;
+    chain_update = 1'b0;
+    func_req = 1'b0;
+    func_we = 1'b0;
+    func_addr = '0;
+    func_wdata = '0;
+    func_bmask = '0;
+    req_active = 1'b0;
+    traffic_on = 1'b0;
+    tb_mode = CM_SERVICE;
+    tb_loaded = 1'b0;
+    span_valid = 1'b0;
+    credits = QUEUE_DEPTH;
+    engine_stop = 1'b0;
+    walk_active = 1'b0;
+    max_wait = 0;
+    steals = 0;
+    shadow_xfers = 0;
+    func_xfers = 0;
+    read_checks = 0;
+    beat_checks = 0;
+    windows_done = 0;
+    resets_open = 0;
+    wait_count = 0;
+    rsp_read_q = 1'b0;
+    rsp_err_q = 1'b0;
+    rsp_refused_read_q = 1'b0;
+
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "window_walk_256x8";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) << 1);
+    if (rng_state == '0) begin
+      rng_state = 64'h1;
+    end
+    void'(rand64());
+    load_pct = 50;
+    if ($value$plusargs("load=%d", value)) begin
+      load_pct = value;
+    end
+    window_pct = 50;
+
+    // Geometry from the name's suffix, or +mem=N
+    chosen = 1'b0;
+    dut_sel = 1;
+    for (int unsigned k = 0; k < NUM_DUTS; k++) begin
+      string suffix;
+      suffix = {"_", DUT_NAMES[k]};
+      if (test_name.len() > suffix.len() &&
+          test_name.substr(test_name.len() - suffix.len(), test_name.len() - 1) == suffix) begin
+        dut_sel = k;
+        test_name = test_name.substr(0, test_name.len() - suffix.len() - 1);
+        chosen = 1'b1;
+      end
+    end
+    if (!chosen && $value$plusargs("mem=%d", value)) begin
+      chosen = 1'b0;
+      for (int unsigned k = 0; k < NUM_DUTS; k++) begin
+        if (DUT_MEMS[k] == value) begin
+          dut_sel = k;
+          chosen = 1'b1;
+        end
+      end
+      if (!chosen) begin
+        fail($sformatf("+mem=%0d has no collar in this testbench", value));
+      end
+    end
+    mem_index = DUT_MEMS[dut_sel];
+    addr_bits = int'(GEOM_MIXED[mem_index].addr_bits);
+    data_width = int'(GEOM_MIXED[mem_index].data_width);
+    col_bits = int'(GEOM_MIXED[mem_index].col_bits);
+    words = 1 << addr_bits;
+    data_mask = (data_width >= MAX_DATA_W) ? '1 : ((MAX_DATA_W'(1) << data_width) - 1'b1);
+    $display("test %s on memory %0d (%s), seed %0d, load %0d%%", test_name, mem_index,
+             DUT_NAMES[dut_sel], seed, load_pct);
+
+    // Random contents, known to the scoreboard
+    forget_all();
+    for (int unsigned addr = 0; addr < words; addr++) begin
+      last_write[addr] = rand64() & data_mask;
+      known_bits[addr] = data_mask;
+      mem_poke(addr, last_write[addr]);
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    resync();
+    load_repair();
+    traffic_on = 1'b1;
+    repeat (20) @(negedge clk);
+
+    case (test_name)
+      "window_walk": test_window_walk();
+      "window_busy": test_window_busy();
+      "window_rst_ctrl": test_window_rst(1'b0);
+      "window_rst_mem": test_window_rst(1'b1);
+      "offline_regress": test_offline_regress();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    traffic_on = 1'b0;
+    repeat (10) @(negedge clk);
+    if (sel.stat.window_open || !sel.stat.test_idle) begin
+      fail("collar not idle at the end");
+    end
+    check_memory("at the end");
+    if (func_xfers == 0 || read_checks == 0) begin
+      fail("no functional traffic was checked");
+    end
+    $display("%0d cycles, windows %0d, transfers %0d (%0d from the shadow)", cycle, windows_done,
+             func_xfers, shadow_xfers);
+    $display("reads checked %0d, beats checked %0d", read_checks, beat_checks);
+    $display("longest functional wait %0d cycles, test accesses beside a request %0d", max_wait,
+             steals);
+    $display("resets with a window open %0d", resets_open);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
