@@ -54,9 +54,14 @@ def mutate(row, rtl_list, out):
         return None
     with open(target) as handle:
         lines = handle.read().split("\n")
+    # Edits above a drawn line move it, so a line that moved is found by its text when that
+    # text is unique in the file. A line whose text is gone, or is no longer unique, is gone.
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return None
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(target, "w") as handle:
