@@ -183,3 +183,94 @@ service. The collar's own restore starts in the cycle either flush (``ctrl_reset
 ``resync``) is seen, as in the pipeline model, so it can never meet save data in flight
 unnoticed. In service an indexed test operation outside the window stalls the queue and fires an
 assertion, and a claim while a window is open is an assertion error.
+
+In-field runs
+-------------
+
+``ol_online`` walks the in-field group while the collars stay in service, so nothing is claimed
+and functional traffic goes on. The scheduler picks an in-field request in ``ST_IDLE`` when no
+boot or production run is due, goes to ``ST_INFIELD`` and pulses ``infield_start``. The idle
+state applies every pending field group in the cycle it leaves, so the walk starts with the
+active configuration of that moment. ``ST_INFIELD`` passes ``abort_now`` on as
+``infield_abort`` and returns to idle on ``infield_done``, which raises the done event, and the
+fail event with ``infield_fail``. A collar reset ends the run in the scheduler as it ends a
+production run.
+
+While ``busy_o`` is high the walk owns the engine's start, run and abort inputs and the
+records' ``run_start``, ``run_begin`` and ``run_mask``. The top ORs the pulses and apply bits of
+both units and takes ``march_run`` from the walk. Verdicts reach the scheduler's verdict
+register through ``infield_verdict_we`` and ``infield_verdict``, and ``infield_mem`` selects
+``MS_WINDOW`` in ``mem_state_o`` for the memory under test.
+
+The walk takes the memories one at a time in index order, one per cycle. A memory outside the
+group is passed over, and a group member whose weight alone exceeds the budget gets the skipped
+verdict. For a memory of ``n`` words the windows start at 0, 4, ... ``n-8``, and each window goes
+through the same steps:
+
+#. inject ``OP_WIN_OPEN`` with the base as index (first window) or ``OP_WIN_SLIDE``,
+#. start the engine with ``base_index`` = base, ``last_index`` = base+7, the memory alone in the
+   mask, column-fast addressing and neither MISR nor logging, and wait for ``done_o``,
+#. inject ``OP_FENCE`` and wait until ``fence_o`` of the memory's ``ol_resp`` has pulsed and its
+   ``idle_o`` is high.
+
+After the last window the walk injects ``OP_WIN_CLOSE`` and waits until every credit is home,
+which means the close has left the collar queue. Every injection is made while the engine is
+idle, and the engine returns one credit for each, as for a March op. The slide or open goes in
+right behind the previous fence, so the only idle time per window is the engine's drain and the
+fence round trip. Memory 0 of the default build (4,096 words, two stages each way) runs March
+C- in about 185,000 cycles under 50 % random functional load.
+
+``ol_resp`` raises ``fence_o`` for one cycle when a fence beat leaves its beat register. The
+beat follows the data of every read issued before the fence, so once ``idle_o`` is high as well
+every compare of the window is in ``ol_diag``.
+
+The first window of a memory pulses ``run_start`` with that memory alone in ``run_mask``, which
+clears its first-fail record. Later windows start the engine without ``run_start``, so the record
+keeps the first fail over all windows. When the close is home the verdict is fail if the record
+is valid and pass otherwise.
+
+The fence wait is the window boundary. The walk holds ``apply_o.alg`` and ``apply_o.window``
+high while it waits, and takes the algorithm, background and ``either_down`` of the next window
+from the active configuration after the wait. A power commit is different, because it could take
+the memory under test out of the group or put its weight over the budget while the window holds
+ops in flight. When ``pending_i.power`` is set at the end of the fence wait, the walk closes the
+window instead of sliding it, raises ``apply_o.power`` for one cycle once the close is home, and
+then opens a fresh window at base+4 if the memory still fits, or gives it the cancelled verdict.
+Between memories the walk applies a pending power commit before it looks at the next one. The
+walk does not act on ``SOFT_REPAIR``, since soft repair is not implemented.
+
+An abort stops the engine with ``abort_i`` if it is running, and the walk then still sends the
+fence and waits for it before the close. The fence costs a few cycles and keeps the rule that a
+close follows the fence beat, so no expectation is left in ``ol_resp`` when the run ends. The
+memory gets the aborted verdict, the group members after it stay at none, and the done event
+follows. A collar reset ends the walk at once with the aborted verdict, because the queues are
+flushed and the collar drops the window itself. After a controller reset the collar restores the
+window on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ol_online`` port
+     - Direction
+     - Meaning
+   * - ``start_i``, ``abort_i``
+     - in
+     - start pulse and abort level from ``ST_INFIELD``
+   * - ``pending_i``, ``apply_o``
+     - both
+     - pending field groups and the boundaries at which they move
+   * - ``busy_o``, ``done_o``, ``fail_o``
+     - out
+     - walk active, end pulse, and any fail verdict with the end pulse
+   * - ``verdict_we_o``, ``verdict_o``
+     - out
+     - verdict writes, the group's clear to none at the start included
+   * - ``window_mem_o``
+     - out
+     - memory under test, from its open to its close
+   * - ``inj_valid_o``, ``inj_op_o``, ``inj_ready_i``
+     - both
+     - window commands and fences into the engine
+   * - ``fence_i``, ``resp_idle_i``
+     - in
+     - fence pulse and idle level of each comparator

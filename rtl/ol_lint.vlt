@@ -11,7 +11,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/ol_pkg.sv" -match "*function variable*"
 
 // Window constants are kept with the other limits for the in-field unit.
 lint_off -rule UNUSEDPARAM -file "*/ol_pkg.sv" -match "*WIN_*"
-
-// The engine's window-command acknowledge serves the in-field unit, which this
-// build does not instantiate yet.
-lint_off -rule PINCONNECTEMPTY -file "*/ol_mbist.sv" -match "*inj_ready_o*"

@@ -18,4 +18,5 @@ ol_repair.sv
 ol_collar_window.sv
 ol_collar.sv
 ol_retain.sv
+ol_online.sv
 ol_mbist.sv

@@ -211,6 +211,20 @@ module ol_mbist
   );
 
   // Scheduler
+  apply_t                      sched_apply;
+  logic                        sched_run_start;
+  logic                        sched_run_begin;
+  logic [MAX_MEMS-1:0]         sched_run_mask;
+  logic                        sched_march_start;
+  march_run_t                  sched_march_run;
+  logic                        sched_march_abort;
+  logic                        infield_start;
+  logic                        infield_abort;
+  logic                        infield_done;
+  logic                        infield_fail;
+  logic [MAX_MEMS-1:0]         infield_mem;
+  logic [MAX_MEMS-1:0]         infield_verdict_we;
+  verdict_e                    infield_verdict;
   collar_ctrl_t [MAX_MEMS-1:0] collar_ctrl;
   collar_stat_t [MAX_MEMS-1:0] collar_stat;
   logic                        resync;
@@ -253,7 +267,7 @@ module ol_mbist
     .rst_ni               (ctrl_rst_n),
     .mem_rst_ni           (mem_rst_n),
     .cfg_i                (cfg),
-    .apply_o              (apply),
+    .apply_o              (sched_apply),
     .pending_i            (cfg_pending),
     .cmd_i                (run_cmd),
     .abort_i              (run_abort),
@@ -268,13 +282,13 @@ module ol_mbist
     .collar_ctrl_o        (collar_ctrl),
     .collar_stat_i        (collar_stat),
     .resync_o             (resync),
-    .run_start_o          (run_start),
-    .run_begin_o          (run_begin),
+    .run_start_o          (sched_run_start),
+    .run_begin_o          (sched_run_begin),
     .fifo_clear_o         (fifo_clear),
-    .run_mask_o           (run_mask),
-    .march_start_o        (march_start),
-    .march_run_o          (march_run),
-    .march_abort_o        (march_abort),
+    .run_mask_o           (sched_run_mask),
+    .march_start_o        (sched_march_start),
+    .march_run_o          (sched_march_run),
+    .march_abort_o        (sched_march_abort),
     .march_hold_o         (march_hold),
     .march_mask_we_o      (march_mask_we),
     .march_mask_o         (march_mask),
@@ -299,13 +313,79 @@ module ol_mbist
     .bira_load_mask_o     (bira_load_mask),
     .bira_load_done_i     (bira_load_done),
     .bira_status_o        (bira_status),
+    .infield_start_o      (infield_start),
+    .infield_abort_o      (infield_abort),
+    .infield_done_i       (infield_done),
+    .infield_fail_i       (infield_fail),
+    .infield_mem_i        (infield_mem),
+    .infield_verdict_we_i (infield_verdict_we),
+    .infield_verdict_i    (infield_verdict),
     .done_event_o         (done_event),
     .fail_event_o         (fail_event),
     .repair_event_o       (bira_unrepairable)
   );
 
-  // March engine
+  // In-field walk
   test_op_t            op_issue;
+  logic                infield_busy;
+  apply_t              infield_apply;
+  logic                infield_run_start;
+  logic                infield_run_begin;
+  logic [MAX_MEMS-1:0] infield_run_mask;
+  logic                infield_march_start;
+  march_run_t          infield_march_run;
+  logic                infield_march_abort;
+  logic                inj_valid;
+  test_op_t            inj_op;
+  logic                inj_ready;
+  logic [MAX_MEMS-1:0] resp_fence;
+
+  ol_online #(
+    .NUM_MEMS (NUM_MEMS),
+    .GEOM     (GEOM)
+  ) u_online (
+    .clk_i                (clk_i),
+    .rst_ni               (ctrl_rst_n),
+    .mem_rst_ni           (mem_rst_n),
+    .start_i              (infield_start),
+    .abort_i              (infield_abort),
+    .cfg_i                (cfg),
+    .pending_i            (cfg_pending),
+    .apply_o              (infield_apply),
+    .busy_o               (infield_busy),
+    .done_o               (infield_done),
+    .fail_o               (infield_fail),
+    .window_mem_o         (infield_mem),
+    .verdict_we_o         (infield_verdict_we),
+    .verdict_o            (infield_verdict),
+    .run_begin_o          (infield_run_begin),
+    .run_start_o          (infield_run_start),
+    .run_mask_o           (infield_run_mask),
+    .first_fail_i         (first_fail),
+    .march_start_o        (infield_march_start),
+    .march_run_o          (infield_march_run),
+    .march_abort_o        (infield_march_abort),
+    .march_busy_i         (march_busy),
+    .march_done_i         (march_done),
+    .march_credits_home_i (march_credits_home),
+    .inj_valid_o          (inj_valid),
+    .inj_op_o             (inj_op),
+    .inj_ready_i          (inj_ready),
+    .op_i                 (op_issue),
+    .fence_i              (resp_fence),
+    .resp_idle_i          (resp_idle)
+  );
+
+  // The walk drives the engine and the records while it is busy, the scheduler otherwise
+  assign apply = sched_apply | infield_apply;
+  assign march_start = sched_march_start | infield_march_start;
+  assign march_run = infield_busy ? infield_march_run : sched_march_run;
+  assign march_abort = sched_march_abort | infield_march_abort;
+  assign run_start = sched_run_start | infield_run_start;
+  assign run_begin = sched_run_begin | infield_run_begin;
+  assign run_mask = sched_run_mask | infield_run_mask;
+
+  // March engine
   logic [MAX_MEMS-1:0] credit;
   logic                read_retire;
   logic                march_pause;
@@ -327,9 +407,9 @@ module ol_mbist
     .credit_i        (credit),
     .fifo_free_i     (fifo_free),
     .read_retire_i   (read_retire),
-    .inj_valid_i     (1'b0),
-    .inj_op_i        ('0),
-    .inj_ready_o     (),
+    .inj_valid_i     (inj_valid),
+    .inj_op_i        (inj_op),
+    .inj_ready_o     (inj_ready),
     .ucode_we_i      (ucode_we),
     .ucode_bank_i    (ucode_bank),
     .ucode_addr_i    (ucode_addr),
@@ -384,7 +464,7 @@ module ol_mbist
       ) u_req_stage (
         .clk_i   (clk_i),
         .rst_ni  (ctrl_rst_n),
-        .clear_i (resync),
+        .clear_i (resync | mem_iso),
         .data_i  (op_issue),
         .data_o  (op_staged)
       );
@@ -392,7 +472,9 @@ module ol_mbist
       // Isolation toward the collar
       always_comb begin
         op_collar = op_staged;
-        op_collar.valid = op_staged.valid & ~ctrl_iso;
+        // Ops still in the stages when a collar reset starts are dropped, so none reaches the
+        // collar after its release and before the resynchronization.
+        op_collar.valid = op_staged.valid & ~ctrl_iso & ~mem_iso;
         ctrl_isolated = ctrl_iso ? '0 : collar_ctrl[mem];
         chain_isolated = chain_ctrl;
         chain_isolated.shift = chain_ctrl.shift & ~ctrl_iso;
@@ -450,7 +532,7 @@ module ol_mbist
       ) u_rsp_stage (
         .clk_i   (clk_i),
         .rst_ni  (ctrl_rst_n),
-        .clear_i (resync),
+        .clear_i (resync | mem_iso),
         .data_i  (ret_isolated),
         .data_o  (ret_staged)
       );
@@ -471,6 +553,7 @@ module ol_mbist
         .cmp_o       (cmp[mem]),
         .misr_o      (misr[mem]),
         .misr_match_o (misr_match[mem]),
+        .fence_o     (resp_fence[mem]),
         .idle_o      (resp_idle[mem])
       );
 
@@ -488,6 +571,7 @@ module ol_mbist
       assign misr[mem] = '0;
       assign misr_match[mem] = 1'b0;
       assign resp_idle[mem] = 1'b1;
+      assign resp_fence[mem] = 1'b0;
       assign collar_stat[mem] = '0;
       assign chain_link[mem+1] = chain_link[mem];
       assign mem_repair[mem] = '0;

@@ -24,6 +24,7 @@ module ol_resp
     output cmp_t                         cmp_o,
     output logic        [MAX_DATA_W-1:0] misr_o,
     output logic                         misr_match_o,
+    output logic                         fence_o,
     output logic                         idle_o
 );
 
@@ -150,6 +151,7 @@ module ol_resp
 
   assign compare = beat_valid_q && !resync_i && (beat_expect_q.kind == OP_READ);
   assign fold = beat_valid_q && !resync_i && (beat_expect_q.kind == OP_READ_RAW);
+  assign fence_o = beat_valid_q && !resync_i && (beat_expect_q.kind == OP_FENCE);
 
   assign phys_addr = ol_map_addr(
       MAX_ADDR_W'(beat_expect_q.index), beat_expect_q.addr_mode, ADDR_BITS, COL_BITS

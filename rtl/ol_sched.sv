@@ -76,6 +76,15 @@ module ol_sched
     input  logic                      bira_load_done_i,
     output bira_stat_t [MAX_MEMS-1:0] bira_status_o,
 
+    // In-field walk
+    output logic                      infield_start_o,
+    output logic                      infield_abort_o,
+    input  logic                      infield_done_i,
+    input  logic                      infield_fail_i,
+    input  logic       [MAX_MEMS-1:0] infield_mem_i,
+    input  logic       [MAX_MEMS-1:0] infield_verdict_we_i,
+    input  verdict_e                  infield_verdict_i,
+
     // Events
     output logic done_event_o,
     output logic fail_event_o,
@@ -99,12 +108,14 @@ module ol_sched
     ST_MARCH,
     ST_HOLD,
     ST_APPLY,
+    ST_REFIT,
     ST_RECALC,
     ST_DRAIN,
     ST_RETAIN,
     ST_ANALYZE,
     ST_LOAD,
-    ST_VERDICT
+    ST_VERDICT,
+    ST_INFIELD
   } state_e;
 
   // Largest index of the memories in a mask. Word counts are powers of two, so the largest
@@ -179,6 +190,7 @@ module ol_sched
   logic [MAX_MEMS-1:0] bira_mask_d, bira_mask_q;
   logic [MAX_MEMS-1:0] bira_analysed_d, bira_analysed_q;
   logic [MAX_MEMS-1:0] bira_overflow_d, bira_overflow_q;
+  logic infield_start_d, infield_start_q;
 
   // Resynchronization after either reset
   // After a collar reset the count starts one cycle after the release. An op issued in the last
@@ -215,6 +227,9 @@ module ol_sched
   assign need_boot = (~loaded & MEMS_USED) != '0;
 
   // Batch fit
+  // The fit is registered, so each state that uses it is preceded by one that offers the same
+  // candidates. ST_START offers the whole group, which todo_q holds from ST_FORM on, and
+  // ST_REFIT offers the batch under the power fields that ST_APPLY has just committed.
   logic [MAX_MEMS-1:0] in_group;
   logic [MAX_MEMS-1:0] over_budget;
   logic [MAX_MEMS-1:0] fit_cand;
@@ -226,7 +241,9 @@ module ol_sched
       in_group[mem] = MEMS_USED[mem] & (cfg_i.group[mem] == run_group_q);
       over_budget[mem] = BUDGET_W'(cfg_i.weight[mem]) > cfg_i.budget;
     end
-    if (state_q == ST_RECALC) begin
+    if (state_q == ST_START) begin
+      fit_cand = in_group & ~over_budget;
+    end else if (state_q == ST_REFIT) begin
       fit_cand = batch_q & in_group;
     end else begin
       fit_cand = todo_q & in_group & ~over_budget;
@@ -234,6 +251,8 @@ module ol_sched
   end
 
   ol_sched_fit u_fit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .cand_i   (fit_cand),
       .weight_i (cfg_i.weight),
       .budget_i (cfg_i.budget),
@@ -255,8 +274,8 @@ module ol_sched
   end
 
   assign batch_idle = resp_idle_i | ~batch_q;
-  assign march_live = !march_ended_q && (state_q inside {ST_MARCH, ST_HOLD, ST_APPLY, ST_RECALC,
-                                                         ST_DRAIN});
+  assign march_live = !march_ended_q && (state_q inside {ST_MARCH, ST_HOLD, ST_APPLY, ST_REFIT,
+                                                         ST_RECALC, ST_DRAIN});
 
   // Run control
   logic abort_now;
@@ -310,6 +329,7 @@ module ol_sched
     bira_mask_d = bira_mask_q;
     bira_analysed_d = bira_analysed_q;
     bira_overflow_d = bira_overflow_q;
+    infield_start_d = 1'b0;
 
     // Abort before start, as in a command write
     if (abort_i && state_q inside {ST_IDLE, ST_BOOT}) begin
@@ -346,7 +366,20 @@ module ol_sched
             pend_prod_d = 1'b0;
             run_group_d = pend_group_q;
             run_opt_d = pend_opt_q;
+          end else if (pend_infield_q && !abort_i) begin
+            state_d = ST_INFIELD;
+            pend_infield_d = 1'b0;
+            infield_start_d = 1'b1;
+            run_fail_d = 1'b0;
           end
+        end
+      end
+
+      // The walk takes the configuration that the idle state has just applied
+      ST_INFIELD: begin
+        if (infield_done_i) begin
+          run_fail_d = infield_fail_i;
+          state_d = ST_IDLE;
         end
       end
 
@@ -460,6 +493,10 @@ module ol_sched
 
       // Power boundary: budget, weights and groups commit in this cycle
       ST_APPLY: begin
+        state_d = ST_REFIT;
+      end
+
+      ST_REFIT: begin
         state_d = ST_RECALC;
       end
 
@@ -575,6 +612,13 @@ module ol_sched
       end
     endcase
 
+    // In-field verdicts
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      if (infield_verdict_we_i[mem]) begin
+        verdict_d[mem] = infield_verdict_i;
+      end
+    end
+
     // Collar reset during a production run: the queues are gone, so end the run at once
     if (!mem_rst_ni && !(state_q inside {ST_IDLE, ST_BOOT})) begin
       for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
@@ -620,6 +664,8 @@ module ol_sched
         mem_state_d[mem] = MS_DIRTY;
       end else if (batch_q[mem]) begin
         mem_state_d[mem] = owned[mem] ? MS_OFFLINE : MS_CLAIMED;
+      end else if (infield_mem_i[mem]) begin
+        mem_state_d[mem] = MS_WINDOW;
       end else if (mode_claimed[mem]) begin
         mem_state_d[mem] = MS_CLAIMED;
       end else if (mode_dirty[mem] && !release_q[mem]) begin
@@ -670,6 +716,7 @@ module ol_sched
       bira_mask_q <= '0;
       bira_analysed_q <= '0;
       bira_overflow_q <= '0;
+      infield_start_q <= 1'b0;
     end else begin
       state_q <= state_d;
       pend_prod_q <= pend_prod_d;
@@ -707,6 +754,7 @@ module ol_sched
       bira_mask_q <= bira_mask_d;
       bira_analysed_q <= bira_analysed_d;
       bira_overflow_q <= bira_overflow_d;
+      infield_start_q <= infield_start_d;
     end
   end
 
@@ -736,6 +784,7 @@ module ol_sched
     unique case (state_q)
       ST_IDLE: run_type_o = RUN_NONE;
       ST_BOOT: run_type_o = RUN_BOOT;
+      ST_INFIELD: run_type_o = RUN_INFIELD;
       default: run_type_o = RUN_PROD;
     endcase
   end
@@ -764,6 +813,8 @@ module ol_sched
   assign done_event_o = done_event_q;
   assign fail_event_o = fail_event_q;
   assign repair_event_o = repair_event_q;
+  assign infield_start_o = infield_start_q;
+  assign infield_abort_o = (state_q == ST_INFIELD) && abort_now;
 
   // The analysis follows the batch starts of BIRA runs only, so its results and our status
   // describe the last BIRA run of each memory.
@@ -803,6 +854,14 @@ module ol_sched
   logic [MAX_MEMS-1:0] finish_vec;
   logic [MAX_MEMS-1:0] release_vec;
 
+  // Candidates and fit inputs of the state that takes the registered fit
+  logic [MAX_MEMS-1:0] fit_cand_now;
+  logic [BUDGET_W+MAX_MEMS*WEIGHT_W:0] fit_power;
+
+  assign fit_cand_now = (state_q == ST_RECALC) ? batch_q & in_group :
+      todo_q & in_group & ~over_budget;
+  assign fit_power = {cfg_i.budget, cfg_i.weight, run_opt_q.log};
+
   always_comb begin
     for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
       claim_vec[mem]   = collar_ctrl_o[mem].claim;
@@ -831,6 +890,9 @@ module ol_sched
              clk_i, rst_ni)
   `OL_ASSERT(a_mask_we_shrinks, march_mask_we_o |-> (march_mask_o & ~march_run_o.mask) == '0,
              clk_i, rst_ni)
+  `OL_ASSERT(a_fit_cand, state_q inside {ST_FORM, ST_RECALC} |-> $past(fit_cand) == fit_cand_now,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_fit_power, state_q inside {ST_FORM, ST_RECALC} |-> $stable(fit_power), clk_i, rst_ni)
   `OL_ASSERT(a_hold_in_batch, march_hold_o |-> run_type_o == RUN_PROD, clk_i, rst_ni)
   `OL_ASSERT(a_apply_idle, !run_active_o |-> apply_o == '1, clk_i, rst_ni)
   `OL_ASSERT(a_done_ends_run, done_event_o |-> !run_active_o, clk_i, rst_ni)

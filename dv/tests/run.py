@@ -25,7 +25,7 @@ import sys
 import time
 
 PASS_LINE = re.compile(r"^TEST PASSED")
-FAIL_LINE = re.compile(r"^(TEST FAILED|%?Error)")
+FAIL_LINE = re.compile(r"^(TEST FAILED|%?Error|ERROR)")
 
 
 def parse_list(path, configs, units):

@@ -1,0 +1,435 @@
+// In-field window walk. We take the in-field group's memories one at a time in index order and
+// slide an eight-word window over each one in steps of four, running the active algorithm on
+// every window with the engine while the collar keeps serving functional traffic. Window commands
+// and fences enter through the engine's injection port while the engine is idle, and a slide or
+// close waits for the window's fence beat and an idle comparator, so every compare of a window
+// has reached the records before its words go back to service.
+
+`include "ol_assert.svh"
+
+module ol_online
+  import ol_pkg::*;
+#(
+    parameter int unsigned NUM_MEMS = MAX_MEMS,
+    parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic mem_rst_ni,
+
+    // Scheduler
+    input  logic                    start_i,
+    input  logic                    abort_i,
+    input  cfg_t                    cfg_i,
+    input  apply_t                  pending_i,
+    output apply_t                  apply_o,
+    output logic                    busy_o,
+    output logic                    done_o,
+    output logic                    fail_o,
+    output logic     [MAX_MEMS-1:0] window_mem_o,
+    output logic     [MAX_MEMS-1:0] verdict_we_o,
+    output verdict_e                verdict_o,
+
+    // Records
+    output logic                       run_begin_o,
+    output logic                       run_start_o,
+    output logic        [MAX_MEMS-1:0] run_mask_o,
+    input  first_fail_t [MAX_MEMS-1:0] first_fail_i,
+
+    // Engine
+    output logic       march_start_o,
+    output march_run_t march_run_o,
+    output logic       march_abort_o,
+    input  logic       march_busy_i,
+    input  logic       march_done_i,
+    input  logic       march_credits_home_i,
+    output logic       inj_valid_o,
+    output test_op_t   inj_op_o,
+    input  logic       inj_ready_i,
+    input  test_op_t   op_i,
+
+    // Comparators
+    input logic [MAX_MEMS-1:0] fence_i,
+    input logic [MAX_MEMS-1:0] resp_idle_i
+);
+
+  localparam logic [MAX_MEMS-1:0] MEMS_USED = {MAX_MEMS{1'b1}} >> (MAX_MEMS - NUM_MEMS);
+  localparam logic [MAX_ADDR_W-1:0] WIN_SPAN = MAX_ADDR_W'(WIN_WORDS - 1);
+
+  typedef enum logic [3:0] {
+    OL_IDLE,
+    OL_SELECT,
+    OL_OPEN,
+    OL_START,
+    OL_RUN,
+    OL_FENCE,
+    OL_WAIT,
+    OL_SLIDE,
+    OL_CLOSE,
+    OL_CLOSING,
+    OL_APPLY,
+    OL_REOPEN,
+    OL_VERDICT,
+    OL_END
+  } state_e;
+
+  // Base of a memory's last window: its word count less the window size
+  function automatic logic [MAX_ADDR_W-1:0] last_base(input logic [MEM_IDX_W-1:0] mem);
+    logic [MAX_ADDR_W-1:0] base;
+    base = '0;
+    for (int unsigned idx = 0; idx < NUM_MEMS; idx++) begin
+      if (MEM_IDX_W'(idx) == mem) begin
+        base = ({MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - int'(GEOM[idx].addr_bits))) & ~WIN_SPAN;
+      end
+    end
+    return base;
+  endfunction
+
+  // Group and budget view
+  logic [MAX_MEMS-1:0] in_group;
+  logic [MAX_MEMS-1:0] over_budget;
+
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      in_group[mem] = MEMS_USED[mem] & (cfg_i.group[mem] == cfg_i.infield_group);
+      over_budget[mem] = BUDGET_W'(cfg_i.weight[mem]) > cfg_i.budget;
+    end
+  end
+
+  // Registers
+  state_e state_d, state_q;
+  logic [MEM_IDX_W-1:0] mem_d, mem_q;
+  logic [MAX_ADDR_W-1:0] base_d, base_q;
+  logic first_d, first_q;
+  logic open_d, open_q;
+  logic fence_seen_d, fence_seen_q;
+  logic abort_d, abort_q;
+  logic cancel_d, cancel_q;
+  logic reopen_d, reopen_q;
+  logic any_fail_d, any_fail_q;
+  alg_sel_e alg_d, alg_q;
+  bg_e background_d, background_q;
+  logic either_down_d, either_down_q;
+
+  logic [MAX_MEMS-1:0] mem_mask;
+  logic                mem_in_group;
+  logic                mem_over_budget;
+  logic                last_window;
+  logic                abort_now;
+
+  assign mem_mask = MAX_MEMS'(1) << mem_q;
+  assign mem_in_group = in_group[mem_q];
+  assign mem_over_budget = over_budget[mem_q];
+  assign last_window = base_q == last_base(mem_q);
+  assign abort_now = abort_i || abort_q;
+
+  // Window command toward the engine
+  always_comb begin
+    inj_op_o = '0;
+    inj_op_o.valid = 1'b1;
+    inj_op_o.index = base_q;
+    inj_op_o.addr_mode = ADDR_COL_FAST;
+    inj_op_o.mask = mem_mask;
+    unique case (state_q)
+      OL_OPEN: inj_op_o.kind = OP_WIN_OPEN;
+      OL_SLIDE: inj_op_o.kind = OP_WIN_SLIDE;
+      OL_CLOSE: inj_op_o.kind = OP_WIN_CLOSE;
+      default: inj_op_o.kind = OP_FENCE;
+    endcase
+  end
+
+  assign inj_valid_o = (state_q inside {OL_OPEN, OL_FENCE, OL_CLOSE}) ||
+      (state_q == OL_SLIDE && !abort_now);
+
+  // Walk
+  always_comb begin
+    state_d = state_q;
+    mem_d = mem_q;
+    base_d = base_q;
+    first_d = first_q;
+    open_d = open_q;
+    fence_seen_d = fence_seen_q | fence_i[mem_q];
+    abort_d = abort_q;
+    cancel_d = cancel_q;
+    reopen_d = reopen_q;
+    any_fail_d = any_fail_q;
+    alg_d = alg_q;
+    background_d = background_q;
+    either_down_d = either_down_q;
+    verdict_we_o = '0;
+    verdict_o = VERDICT_NONE;
+    done_o = 1'b0;
+    run_begin_o = 1'b0;
+
+    if (state_q != OL_IDLE && abort_i) begin
+      abort_d = 1'b1;
+    end
+
+    unique case (state_q)
+      OL_IDLE: begin
+        if (start_i) begin
+          verdict_we_o = in_group;
+          run_begin_o = 1'b1;
+          mem_d = '0;
+          abort_d = 1'b0;
+          any_fail_d = 1'b0;
+          state_d = OL_SELECT;
+        end
+      end
+
+      // One memory per cycle, skipping those that are out of the group or over the budget. A
+      // pending power commit applies here first, with no window open.
+      OL_SELECT: begin
+        if (abort_now) begin
+          state_d = OL_END;
+        end else if (!pending_i.power) begin
+          if (mem_in_group && !mem_over_budget) begin
+            base_d = '0;
+            first_d = 1'b1;
+            cancel_d = 1'b0;
+            reopen_d = 1'b0;
+            state_d = OL_OPEN;
+          end else begin
+            if (mem_in_group) begin
+              verdict_we_o = mem_mask;
+              verdict_o = VERDICT_SKIPPED;
+            end
+            if (mem_q == MEM_IDX_W'(NUM_MEMS - 1)) begin
+              state_d = OL_END;
+            end else begin
+              mem_d = mem_q + 1'b1;
+            end
+          end
+        end
+      end
+
+      OL_OPEN: begin
+        alg_d = cfg_i.alg;
+        background_d = cfg_i.background;
+        either_down_d = cfg_i.either_down;
+        if (inj_ready_i) begin
+          open_d = 1'b1;
+          state_d = OL_START;
+        end
+      end
+
+      OL_START: begin
+        state_d = abort_now ? OL_FENCE : OL_RUN;
+      end
+
+      OL_RUN: begin
+        if (march_done_i) begin
+          state_d = OL_FENCE;
+        end
+      end
+
+      OL_FENCE: begin
+        if (inj_ready_i) begin
+          fence_seen_d = 1'b0;
+          state_d = OL_WAIT;
+        end
+      end
+
+      // Window boundary: the algorithm and window groups move while we wait for the fence. A
+      // power commit could take the memory out of the budget with the window open, so we close
+      // the window, apply it with nothing in flight and open the next window afresh.
+      OL_WAIT: begin
+        if (fence_seen_q && resp_idle_i[mem_q]) begin
+          if (last_window || abort_now) begin
+            state_d = OL_CLOSE;
+          end else if (pending_i.power) begin
+            reopen_d = 1'b1;
+            state_d = OL_CLOSE;
+          end else begin
+            state_d = OL_SLIDE;
+          end
+        end
+      end
+
+      OL_SLIDE: begin
+        if (abort_now) begin
+          state_d = OL_CLOSE;
+        end else begin
+          alg_d = cfg_i.alg;
+          background_d = cfg_i.background;
+          either_down_d = cfg_i.either_down;
+          if (inj_ready_i) begin
+            base_d = base_q + MAX_ADDR_W'(WIN_SLIDE);
+            first_d = 1'b0;
+            state_d = OL_START;
+          end
+        end
+      end
+
+      OL_CLOSE: begin
+        if (inj_ready_i) begin
+          open_d = 1'b0;
+          state_d = OL_CLOSING;
+        end
+      end
+
+      // The close has left the collar queue once its credit is home
+      OL_CLOSING: begin
+        if (march_credits_home_i) begin
+          state_d = (reopen_q && !abort_now) ? OL_APPLY : OL_VERDICT;
+        end
+      end
+
+      OL_APPLY: begin
+        state_d = OL_REOPEN;
+      end
+
+      OL_REOPEN: begin
+        reopen_d = 1'b0;
+        if (mem_in_group && !mem_over_budget && !abort_now) begin
+          base_d = base_q + MAX_ADDR_W'(WIN_SLIDE);
+          state_d = OL_OPEN;
+        end else begin
+          cancel_d = !abort_now;
+          state_d = OL_VERDICT;
+        end
+      end
+
+      OL_VERDICT: begin
+        verdict_we_o = mem_mask;
+        if (abort_now) begin
+          verdict_o = VERDICT_ABORTED;
+        end else if (cancel_q) begin
+          verdict_o = VERDICT_CANCELLED;
+        end else if (first_fail_i[mem_q].valid) begin
+          verdict_o = VERDICT_FAIL;
+          any_fail_d = 1'b1;
+        end else begin
+          verdict_o = VERDICT_PASS;
+        end
+        if (abort_now || mem_q == MEM_IDX_W'(NUM_MEMS - 1)) begin
+          state_d = OL_END;
+        end else begin
+          mem_d = mem_q + 1'b1;
+          state_d = OL_SELECT;
+        end
+      end
+
+      OL_END: begin
+        done_o = 1'b1;
+        state_d = OL_IDLE;
+      end
+
+      default: begin
+        state_d = OL_IDLE;
+      end
+    endcase
+
+    // The collar queues are flushed by a collar reset, so the walk ends at once and the collar
+    // drops its window without a restore.
+    if (!mem_rst_ni && state_q != OL_IDLE) begin
+      if (!(state_q inside {OL_SELECT, OL_END})) begin
+        verdict_we_o = mem_mask;
+        verdict_o = VERDICT_ABORTED;
+      end
+      done_o = 1'b0;
+      open_d = 1'b0;
+      state_d = OL_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= OL_IDLE;
+      mem_q <= '0;
+      base_q <= '0;
+      first_q <= 1'b0;
+      open_q <= 1'b0;
+      fence_seen_q <= 1'b0;
+      abort_q <= 1'b0;
+      cancel_q <= 1'b0;
+      reopen_q <= 1'b0;
+      any_fail_q <= 1'b0;
+      alg_q <= ALG_ROM;
+      background_q <= BG_SOLID;
+      either_down_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      mem_q <= mem_d;
+      base_q <= base_d;
+      first_q <= first_d;
+      open_q <= open_d;
+      fence_seen_q <= fence_seen_d;
+      abort_q <= abort_d;
+      cancel_q <= cancel_d;
+      reopen_q <= reopen_d;
+      any_fail_q <= any_fail_d;
+      alg_q <= alg_d;
+      background_q <= background_d;
+      either_down_q <= either_down_d;
+    end
+  end
+
+  // Engine run of one window
+  always_comb begin
+    march_run_o = '0;
+    march_run_o.mask = mem_mask;
+    march_run_o.base_index = base_q;
+    march_run_o.last_index = base_q + WIN_SPAN;
+    march_run_o.alg = alg_q;
+    march_run_o.background = background_q;
+    march_run_o.either_down = either_down_q;
+    march_run_o.addr_mode = ADDR_COL_FAST;
+  end
+
+  assign march_start_o = (state_q == OL_START) && !abort_now && mem_rst_ni;
+  assign march_abort_o = ((state_q == OL_RUN) && abort_now) || (!mem_rst_ni && march_busy_i);
+
+  // The first window of a memory clears its first-fail record, later windows keep it
+  assign run_start_o = march_start_o && first_q;
+  assign run_mask_o = run_start_o ? mem_mask : '0;
+
+  always_comb begin
+    apply_o = '0;
+    apply_o.power = state_q inside {OL_SELECT, OL_APPLY};
+    apply_o.alg = state_q == OL_WAIT;
+    apply_o.window = state_q == OL_WAIT;
+  end
+
+  assign busy_o = state_q != OL_IDLE;
+  assign fail_o = done_o && any_fail_q;
+  assign window_mem_o = (state_q inside {OL_IDLE, OL_SELECT, OL_END}) ? '0 : mem_mask;
+
+  // Soft repair is not part of the walk yet
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.soft_repair, cfg_i.addr_mode, cfg_i.retention_delay, op_i,
+                           pending_i.alg, pending_i.run, pending_i.window};
+
+  // Window protocol
+  logic inj_issue;
+  logic indexed_op;
+
+  assign inj_issue = inj_valid_o && inj_ready_i;
+  assign indexed_op = op_i.valid && (op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW});
+
+  `OL_ASSERT(a_open_once, inj_issue && inj_op_o.kind == OP_WIN_OPEN |-> !open_q, clk_i, rst_ni)
+  `OL_ASSERT(a_cmd_in_window,
+             inj_issue && inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE, OP_FENCE} |-> open_q,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_slide_after_fence,
+             inj_issue && inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE} |->
+             fence_seen_q && resp_idle_i[mem_q], clk_i, rst_ni)
+  `OL_ASSERT(a_inject_idle, inj_valid_o |-> !march_busy_i, clk_i, rst_ni)
+  `OL_ASSERT(a_ops_one_mem, busy_o && op_i.valid |-> op_i.mask == mem_mask, clk_i, rst_ni)
+  `OL_ASSERT(a_ops_in_window,
+             busy_o && indexed_op |-> op_i.index >= base_q && op_i.index <= base_q + WIN_SPAN,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_start_range,
+             march_start_o |-> march_run_o.last_index <= (last_base(mem_q) | WIN_SPAN) &&
+             march_run_o.last_index == march_run_o.base_index + WIN_SPAN, clk_i, rst_ni)
+  `OL_ASSERT(a_start_open, march_start_o |-> open_q && !march_busy_i, clk_i, rst_ni)
+  `OL_ASSERT(a_mem_used, busy_o |-> MEMS_USED[mem_q], clk_i, rst_ni)
+  `OL_ASSERT(a_done_pulse, done_o |=> !done_o, clk_i, rst_ni)
+  `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
+  `OL_COVER(c_slide, inj_issue && inj_op_o.kind == OP_WIN_SLIDE, clk_i, rst_ni)
+  `OL_COVER(c_abort_window, state_q == OL_RUN && abort_now, clk_i, rst_ni)
+  `OL_ASSERT(a_power_closed, apply_o.power |-> !open_q && march_credits_home_i, clk_i, rst_ni)
+  `OL_COVER(c_reopen, state_q == OL_REOPEN && mem_in_group && !mem_over_budget, clk_i, rst_ni)
+  `OL_COVER(c_cancel, state_q == OL_REOPEN && !(mem_in_group && !mem_over_budget), clk_i, rst_ni)
+
+endmodule
