@@ -626,7 +626,13 @@ first four were each forced by a counterexample:
   collar's own restore also runs in ascending order.
 - A functional write to a redirected word updates only the shadow entry.
 
-A memory's in-field verdict is fail if any compare in any of its windows failed. Faults whose
+A memory's in-field verdict is fail if any compare in any of its windows failed. The in-field
+group's verdicts are cleared when the run starts, and each memory's group and weight are read
+from the active configuration when the walk reaches it. The algorithm, background, direction and
+soft-repair groups apply at each window boundary. A power commit is applied with no window open:
+the walk closes the current window after its fence, applies the new values, and opens a fresh
+window at the next base if the memory still fits, or gives the memory the cancelled verdict. An
+abort fences and closes the open window, and memories not yet reached keep the none verdict. Faults whose
 effect in an in-field run depends on how functional and test operations interleave (coupling
 across a window edge) are used only in offline tests.
 
@@ -865,7 +871,7 @@ set by events and cleared by writing one.
    * - done
      - a production or in-field run ended, normally or by abort
    * - fail
-     - a production run ended with a fail verdict, or an in-field window found a fail
+     - a production or in-field run ended with a fail verdict
    * - repair exhausted
      - a free spare row was needed and none was left, or BIRA found a memory unrepairable
 
