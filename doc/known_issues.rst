@@ -12,24 +12,50 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - In-field runs (``ol_online``) and the collar's window logic and shadow buffer
-     - The window protocol is model-checked first (``make model``). In-field requests are
-       accepted and stay pending, and a window command reaching a collar fires an assertion.
-   * - BIRA (``ol_bira``)
-     - Not written. The ``CMD.bira`` option disables the repair outputs during the run, but no
-       analysis runs and no assignment is loaded.
-   * - Retention pass (``ol_retain``)
-     - Not written. The retention ROM program exists, but nothing pauses the engine.
+   * - Soft repair in operation
+     - The in-field walk ignores ``SOFT_REPAIR``. A window fail gives the fail verdict, but no spare
+       row is taken and no rerun follows, so the window rules for soft repair (the abort and
+       collar-reset cases found by the window models) are specified but not built.
    * - Software repair of a memory in service
-     - Needs the repair window, so such requests are refused for now.
-   * - Coverage, formal and layout targets
-     - Not yet in the Makefile. They join once every unit runs at the top level.
+     - Needs the repair window, so such requests are refused with the refused status for now.
+   * - Coverage and layout targets
+     - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
+       the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
+       and passes but is not part of ``make ci``.
+   * - The four-instance JTAG chain at the top level
+     - The TAP was run in a chain of four instances only in a bench outside the test suite. No
+       committed test runs four instances of ``ol_mbist``.
 
 Tests planned from the window models
 ------------------------------------
 
 The window protocol models gave four counterexamples, each now a rule of the specification.
-Their top-level tests need the in-field unit and the collar's window logic, which are not built,
-so they are listed here until they exist: ``infield_rst_during_save``,
-``infield_mem_rst_mid_window``, ``infield_abort_during_repair`` and
-``infield_mem_rst_during_repair`` (stimulus and checks in ``verification.rst``).
+``infield_rst_during_save`` and ``infield_mem_rst_mid_window`` (stimulus and checks in
+``verification.rst``) are not yet written as top-level tests. ``infield_abort_during_repair``
+and ``infield_mem_rst_during_repair`` need soft repair, which is not built.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - Retention fails report the retention program's element numbers (1 and 3)
+     - In ``FF_INFO`` and the fail FIFO they cannot be told apart from elements 1 and 3 of the
+       selected algorithm when a run has the retention option.
+   * - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone
+     - The register file keeps a copy of the repair it wrote, and the controller reset clears it,
+       while the collars keep their repairs. The copy returns with the next chain operation.
+   * - Spares are not tested during a BIRA run
+     - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
+       run.
+   * - The BIRA target's fail-map distribution never fills the table
+     - At most six single-bit fails plus two rows of a failing I/O reach the table, so the 99.5%
+       figure says nothing of the table near full. The directed overflow tests cover that case.
+   * - The power-up reset is the OR of the two reset inputs
+     - It can glitch when both inputs change together, and synthesis flags the reset gating.
+   * - The multi-bit TCK-to-core crossing relies on its handshake
+     - The timing constraints give the crossing's data no maximum-delay bound, because the clock
+       groups are asynchronous.
