@@ -11,12 +11,12 @@ EQUIV_EXE = eqcheck
 # starts no run.
 SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top tb -F {rtl} -F $(TB_F) $(MODEL_C) -GNUM_MEMS={config}
 SIM_BUILD = $(SIM) --lint-only
-SIM_RUN = $(SIM) --seed {seed} +test={test} +seed={seed}
+SIM_RUN = $(SIM) --seed {seed} -initreg random:{seed} +test={test} +seed={seed}
 
 # unit testbenches, each with its own file list in UNIT_DIR
 UNIT_SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top {config} -F {rtl} -F $(UNIT_DIR)/{config}.f $(MODEL_C)
 UNIT_BUILD = $(UNIT_SIM) --lint-only
-UNIT_RUN = $(UNIT_SIM) --seed {seed} +test={test} +seed={seed}
+UNIT_RUN = $(UNIT_SIM) --seed {seed} -initreg random:{seed} +test={test} +seed={seed}
 
 # synthesis lint
 # --portable also refuses loops and second drivers in logic that no output reads.
