@@ -570,7 +570,9 @@ a repair window: the window opens over the aligned block of words that holds the
 register changes while those words are redirected, and the restore writes their data into the
 spare row. Rewriting or clearing an enabled entry, and any spare I/O change, are refused for a
 memory in service. A request for a free row when both entries are enabled is refused and raises
-the repair interrupt.
+the repair interrupt. The ``SW_REPAIR`` write itself completes without an error, and the outcome
+of the request (busy, done or refused) shows in ``STATUS``. Only a write while a request is still
+busy is refused with ``pslverr_o``.
 
 In-field windows
 ----------------
