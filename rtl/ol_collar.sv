@@ -79,12 +79,37 @@ module ol_collar
     logic                  polarity;
   } queue_entry_t;
 
+  // Kind of the queue head, decoded ahead of its register
+  typedef struct packed {
+    logic window;
+    logic open;
+    logic slide;
+    logic close;
+    logic indexed;
+    logic access;
+    logic write;
+    logic fence;
+  } head_flags_t;
+
   function automatic logic is_window_cmd(input op_kind_e kind);
     return kind inside {OP_WIN_OPEN, OP_WIN_SLIDE, OP_WIN_CLOSE};
   endfunction
 
   function automatic logic is_indexed(input op_kind_e kind);
     return kind inside {OP_WRITE, OP_READ, OP_READ_RAW};
+  endfunction
+
+  function automatic head_flags_t decode_head(input op_kind_e kind, input logic in_range);
+    head_flags_t flags;
+    flags.window = is_window_cmd(kind);
+    flags.open = (kind == OP_WIN_OPEN);
+    flags.slide = (kind == OP_WIN_SLIDE);
+    flags.close = (kind == OP_WIN_CLOSE);
+    flags.indexed = is_indexed(kind);
+    flags.access = is_indexed(kind) & in_range;
+    flags.write = (kind == OP_WRITE);
+    flags.fence = (kind == OP_FENCE);
+    return flags;
   endfunction
 
   // Mode and ownership
@@ -140,10 +165,13 @@ module ol_collar
 
   // Test queue
   queue_entry_t [ QUEUE_DEPTH-1:0] queue_q;
-  queue_entry_t                    head;
+  queue_entry_t                    head_q;
+  queue_entry_t                    head_d;
+  head_flags_t                     head_flags_q;
   queue_entry_t                    entry_in;
   logic         [       PTR_W-1:0] wr_ptr_q;
   logic         [       PTR_W-1:0] rd_ptr_q;
+  logic         [       PTR_W-1:0] rd_ptr_next;
   logic         [     COUNT_W-1:0] count_q;
   logic                            flush;
   logic                            enqueue;
@@ -211,8 +239,10 @@ module ol_collar
       .rst_ni        (rst_ni),
       .flush_i       (flush),
       .head_valid_i  (head_valid),
-      .head_kind_i   (head.kind),
-      .head_addr_i   (head.addr[ADDR_W-1:0]),
+      .head_open_i   (head_flags_q.open),
+      .head_slide_i  (head_flags_q.slide),
+      .head_close_i  (head_flags_q.close),
+      .head_addr_i   (head_q.addr[ADDR_W-1:0]),
       .head_hit_o    (head_hit),
       .op_ready_o    (win_ready),
       .op_macro_o    (win_macro),
@@ -300,7 +330,6 @@ module ol_collar
   assign flush = ctrl_reset_i | ctrl_i.resync;
   assign enqueue = op_i.valid & op_i.mask[MEM_INDEX] & ~flush;
   assign head_valid = (count_q != '0);
-  assign head = queue_q[rd_ptr_q];
 
   // In service the head issues only with a window open, and an indexed op only to a word of the
   // window. A window command leaves with its last macro access.
@@ -308,11 +337,11 @@ module ol_collar
     head_ready = 1'b0;
     head_macro = 1'b0;
     head_last  = 1'b1;
-    if (is_window_cmd(head.kind)) begin
+    if (head_flags_q.window) begin
       head_ready = win_ready;
       head_macro = win_macro;
       head_last  = win_last;
-    end else if (is_indexed(head.kind) && head.in_range) begin
+    end else if (head_flags_q.access) begin
       head_ready = window_open & head_hit;
       head_macro = 1'b1;
     end else begin
@@ -334,7 +363,7 @@ module ol_collar
   // Test-side accesses take the macro only in a cycle with no functional request, so the port
   // choice never waits on the test side, or in the steal cycle when func_ready_o is held low.
   assign issue = service & candidate_ready & (~candidate_macro | ~func_req_i | steal_q);
-  assign win_issue = issue & (restoring | is_window_cmd(head.kind));
+  assign win_issue = issue & (restoring | head_flags_q.window);
   assign win_access = win_issue & win_macro;
 
   // Steal after STEAL_LIMIT blocked cycles
@@ -374,9 +403,10 @@ module ol_collar
   end
 
   assign dequeue = head_valid & test_slot;
-  assign test_access = dequeue & is_indexed(head.kind) & head.in_range;
-  assign test_write = (head.kind == OP_WRITE);
-  assign test_wdata = ol_test_data(head.background, head.polarity, head.addr, COL_W, DATA_W);
+  assign test_access = dequeue & head_flags_q.access;
+  assign test_write = head_flags_q.write;
+  assign test_wdata = ol_test_data(head_q.background, head_q.polarity, head_q.addr, COL_W,
+                                   DATA_W);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,6 +430,35 @@ module ol_collar
     end
   end
 
+  // Queue head register
+  // The entry at the read pointer is also kept in a register of its own, with its kind decoded,
+  // so the macro enables do not wait on the read through the queue array.
+  assign rd_ptr_next = rd_ptr_q + 1'b1;
+
+  always_comb begin
+    head_d = head_q;
+    if (flush) begin
+      head_d = queue_q[0];
+    end else if (dequeue) begin
+      head_d = queue_q[rd_ptr_next];
+      if (enqueue && wr_ptr_q == rd_ptr_next) begin
+        head_d = entry_in;
+      end
+    end else if (enqueue && wr_ptr_q == rd_ptr_q) begin
+      head_d = entry_in;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q       <= '0;
+      head_flags_q <= decode_head(OP_WRITE, 1'b0);
+    end else begin
+      head_q       <= head_d;
+      head_flags_q <= decode_head(head_d.kind, head_d.in_range);
+    end
+  end
+
   // Return beats
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,7 +466,7 @@ module ol_collar
       beat_fence_q <= 1'b0;
     end else begin
       beat_read_q  <= test_access & ~test_write;
-      beat_fence_q <= dequeue & (head.kind == OP_FENCE);
+      beat_fence_q <= dequeue & head_flags_q.fence;
     end
   end
 
@@ -446,7 +505,7 @@ module ol_collar
   // Address, data and mask follow the request whenever the test side cannot have the port, so
   // the shadow lookup reaches only the enables above. They may change while the macro is idle.
   assign func_port = func_req_i & ((mode_q == CM_DIRTY) | (service & ~steal_q));
-  assign test_port = ~restoring & is_indexed(head.kind);
+  assign test_port = ~restoring & head_flags_q.indexed;
 
   always_comb begin
     mem_addr_o = '0;
@@ -459,7 +518,7 @@ module ol_collar
         mem_bm_o  = func_bmask_i & DATA_MASK;
       end
     end else if (test_port) begin
-      mem_addr_o = head.addr & ADDR_MASK;
+      mem_addr_o = head_q.addr & ADDR_MASK;
       if (test_write) begin
         mem_din_o = test_wdata;
         mem_bm_o  = DATA_MASK;
@@ -521,7 +580,7 @@ module ol_collar
   logic [COUNT_W-1:0] count_by_credit;
   logic               issue_with_beat;
   assign count_by_credit = count_q + COUNT_W'(enqueue) - COUNT_W'(ret_o.credit);
-  assign issue_with_beat = dequeue & (head.kind inside {OP_READ, OP_READ_RAW, OP_FENCE});
+  assign issue_with_beat = dequeue & (head_q.kind inside {OP_READ, OP_READ_RAW, OP_FENCE});
 
   // Cycles a request in service has been held with func_ready_o low
   logic               func_waiting;
@@ -557,7 +616,7 @@ module ol_collar
   `OL_ASSERT(a_window_only_service, window_open |-> service, clk_i, rst_ni)
   `OL_ASSERT(a_test_redirected, test_access && service |-> head_hit, clk_i, rst_ni)
   `OL_ASSERT(a_test_in_window, head_valid && !flush && !restoring && service && window_open &&
-             is_indexed(head.kind) && head.in_range |-> head_hit, clk_i, rst_ni)
+             is_indexed(head_q.kind) && head_q.in_range |-> head_hit, clk_i, rst_ni)
   `OL_ASSERT(a_macro_free_issue, issue && candidate_macro |-> !func_req_i || steal_q, clk_i,
              rst_ni)
   `OL_ASSERT(a_steal_holds, steal_q && service |-> !func_ready_o, clk_i, rst_ni)
@@ -567,6 +626,9 @@ module ol_collar
   // Queue and credits
   `OL_ASSERT(a_queue_overflow, enqueue |-> count_q < QUEUE_FULL || dequeue, clk_i, rst_ni)
   `OL_ASSERT(a_queue_count, count_q <= QUEUE_FULL, clk_i, rst_ni)
+  `OL_ASSERT(a_head_copy, head_q == queue_q[rd_ptr_q], clk_i, rst_ni)
+  `OL_ASSERT(a_head_flags, head_flags_q == decode_head(head_q.kind, head_q.in_range), clk_i,
+             rst_ni)
   `OL_ASSERT(a_credit_per_dequeue, !flush |=> count_q == $past(count_by_credit), clk_i, rst_ni)
   `OL_ASSERT(a_credit_from_queue, ret_o.credit |-> head_valid && !flush, clk_i, rst_ni)
   `OL_ASSERT(a_flush_silent, flush |-> !ret_o.credit && !ret_o.valid, clk_i, rst_ni)
@@ -595,9 +657,10 @@ module ol_collar
   `OL_COVER(c_steal_test, steal_q && test_access, clk_i, rst_ni)
   `OL_COVER(c_wait_save_data, func_req_i && func_wait, clk_i, rst_ni)
   `OL_COVER(c_wait_two, func_waiting && func_wait_q == WAIT_W'(1), clk_i, rst_ni)
-  `OL_COVER(c_fence_beside_func, dequeue && head.kind == OP_FENCE && func_xfer, clk_i, rst_ni)
+  `OL_COVER(c_fence_beside_func, dequeue && head_q.kind == OP_FENCE && func_xfer, clk_i, rst_ni)
   `OL_COVER(c_shadow_read, func_shadow_xfer && !func_we_i, clk_i, rst_ni)
   `OL_COVER(c_queue_full, count_q == QUEUE_FULL, clk_i, rst_ni)
-  `OL_COVER(c_index_dropped, dequeue && is_indexed(head.kind) && !head.in_range, clk_i, rst_ni)
+  `OL_COVER(c_index_dropped, dequeue && is_indexed(head_q.kind) && !head_q.in_range, clk_i,
+            rst_ni)
 
 endmodule

@@ -18,7 +18,9 @@ module ol_collar_window
 
     // Queue head
     input  logic              head_valid_i,
-    input  op_kind_e          head_kind_i,
+    input  logic              head_open_i,
+    input  logic              head_slide_i,
+    input  logic              head_close_i,
     input  logic [ADDR_W-1:0] head_addr_i,
     output logic              head_hit_o,
 
@@ -60,10 +62,6 @@ module ol_collar_window
     WS_REDIRECTED = 2'd2
   } word_state_e;
 
-  function automatic logic is_window_cmd(input op_kind_e kind);
-    return kind inside {OP_WIN_OPEN, OP_WIN_SLIDE, OP_WIN_CLOSE};
-  endfunction
-
   // Word state and shadow buffer
   word_state_e [WIN_WORDS-1:0]             state_q;
   word_state_e [WIN_WORDS-1:0]             state_d;
@@ -87,6 +85,11 @@ module ol_collar_window
   logic        [   ADDR_W-1:0]             step_addr;
   logic        [WIN_IDX_W-1:0]             next_live;
   logic                                    last_live;
+  logic                                    cmd_save;
+  logic                                    cmd_last;
+  logic                                    cmd_macro;
+  logic        [WIN_IDX_W-1:0]             cmd_entry;
+  logic                                    cmd_ready;
   logic                                    op_valid;
   logic                                    op_save;
   logic        [WIN_IDX_W-1:0]             op_entry;
@@ -94,15 +97,16 @@ module ol_collar_window
 
   // Functional lookup
   logic        [WIN_IDX_W-1:0]             func_entry;
-  logic                                    func_match;
+  logic        [WIN_WORDS-1:0]             func_match;
   logic                                    shadow_we;
   logic        [WIN_IDX_W-1:0]             read_entry_q;
   logic        [WIN_IDX_W-1:0]             head_entry;
 
   always_comb begin
     for (int unsigned entry = 0; entry < WIN_WORDS; entry++) begin
-      live[entry]   = (state_q[entry] != WS_SERVICE);
-      saving[entry] = (state_q[entry] == WS_SAVING);
+      live[entry]       = (state_q[entry] != WS_SERVICE);
+      saving[entry]     = (state_q[entry] == WS_SAVING);
+      func_match[entry] = (high_q[entry] == func_addr_i[ADDR_W-1:WIN_IDX_W]);
     end
   end
 
@@ -112,11 +116,10 @@ module ol_collar_window
   assign restoring = restoring_q | (flush_i & open_o);
   assign restoring_o = restoring;
 
-  // Entry index is the low address bits, and the high bits must match the saved word.
+  // Each entry compares its saved high bits, and the low address bits pick one at the end.
   assign func_entry = func_addr_i[WIN_IDX_W-1:0];
-  assign func_match = (high_q[func_entry] == func_addr_i[ADDR_W-1:WIN_IDX_W]);
-  assign func_wait_o = func_match & (state_q[func_entry] == WS_SAVING);
-  assign func_shadow_o = func_match & (state_q[func_entry] == WS_REDIRECTED);
+  assign func_wait_o = func_match[func_entry] & saving[func_entry];
+  assign func_shadow_o = func_match[func_entry] & (state_q[func_entry] == WS_REDIRECTED);
   assign shadow_we = func_xfer_i & func_we_i & func_shadow_o;
 
   assign head_entry = head_addr_i[WIN_IDX_W-1:0];
@@ -138,53 +141,50 @@ module ol_collar_window
 
   // A slide moves the base after its last restore, so the words of the window always lie in the
   // eight addresses from the base and every step addresses base + step.
-  assign head_cmd = head_valid_i & ~flush_i & is_window_cmd(head_kind_i);
-  assign window_base = (head_kind_i == OP_WIN_OPEN) ? head_addr_i : {base_q, BASE_LSB'(0)};
+  assign head_cmd = head_valid_i & ~flush_i & (head_open_i | head_slide_i | head_close_i);
+  assign window_base = head_open_i ? head_addr_i : {base_q, BASE_LSB'(0)};
   assign step_addr = window_base + ADDR_W'(step_q);
 
+  // Step of the head command
   always_comb begin
-    op_valid   = 1'b0;
-    op_save    = 1'b0;
-    op_last_o  = 1'b0;
-    op_macro_o = 1'b1;
-    op_entry   = next_live;
-    if (restoring) begin
-      op_valid = open_o;
-    end else if (head_cmd) begin
-      op_valid = 1'b1;
-      unique case (head_kind_i)
-        OP_WIN_OPEN: begin
-          op_save   = 1'b1;
-          op_entry  = step_addr[WIN_IDX_W-1:0];
-          op_last_o = (step_q == STEP_LAST);
-        end
-        OP_WIN_SLIDE: begin
-          op_save   = (step_q > SLIDE_LAST_RESTORE);
-          op_entry  = step_addr[WIN_IDX_W-1:0];
-          op_last_o = (step_q == STEP_LAST);
-        end
-        default: begin
-          // A close with nothing left to restore leaves without an access.
-          op_macro_o = open_o;
-          op_last_o  = last_live | ~open_o;
-        end
-      endcase
+    cmd_save  = 1'b0;
+    cmd_last  = last_live | ~open_o;
+    cmd_macro = 1'b1;
+    cmd_entry = next_live;
+    if (head_open_i) begin
+      cmd_save  = 1'b1;
+      cmd_entry = step_addr[WIN_IDX_W-1:0];
+      cmd_last  = (step_q == STEP_LAST);
+    end else if (head_slide_i) begin
+      cmd_save  = (step_q > SLIDE_LAST_RESTORE);
+      cmd_entry = step_addr[WIN_IDX_W-1:0];
+      cmd_last  = (step_q == STEP_LAST);
+    end else begin
+      // A close with nothing left to restore leaves without an access.
+      cmd_macro = open_o;
     end
   end
 
   // A save needs a free entry, and a restore needs the save data in the shadow buffer.
   always_comb begin
-    op_ready_o = 1'b0;
-    if (op_valid) begin
-      if (!op_macro_o) begin
-        op_ready_o = 1'b1;
-      end else if (op_save) begin
-        op_ready_o = (state_q[op_entry] == WS_SERVICE);
-      end else begin
-        op_ready_o = (state_q[op_entry] == WS_REDIRECTED);
-      end
+    if (!cmd_macro) begin
+      cmd_ready = 1'b1;
+    end else if (cmd_save) begin
+      cmd_ready = (state_q[cmd_entry] == WS_SERVICE);
+    end else begin
+      cmd_ready = (state_q[cmd_entry] == WS_REDIRECTED);
     end
   end
+
+  // Offer to the port
+  // The own restore and the head command are each offered from registers alone, and the flush
+  // only picks between them at the end, because it arrives late in the cycle.
+  assign op_valid = restoring ? open_o : head_cmd;
+  assign op_ready_o = restoring ? (state_q[next_live] == WS_REDIRECTED) : (head_cmd & cmd_ready);
+  assign op_macro_o = restoring | ~head_cmd | cmd_macro;
+  assign op_last_o = ~restoring & head_cmd & cmd_last;
+  assign op_save = ~restoring & head_cmd & cmd_save;
+  assign op_entry = (restoring || !head_cmd) ? next_live : cmd_entry;
 
   assign op_addr = op_save ? step_addr : {high_q[op_entry], op_entry};
   assign op_write_o = ~op_save;
@@ -232,9 +232,9 @@ module ol_collar_window
       step_d = '0;
     end else if (op_issue_i && head_cmd && !restoring) begin
       step_d = op_last_o ? '0 : step_q + 1'b1;
-      if (head_kind_i == OP_WIN_OPEN) begin
+      if (head_open_i) begin
         base_d = head_addr_i[ADDR_W-1:BASE_LSB];
-      end else if (head_kind_i == OP_WIN_SLIDE && step_q == SLIDE_LAST_RESTORE) begin
+      end else if (head_slide_i && step_q == SLIDE_LAST_RESTORE) begin
         base_d = base_q + 1'b1;
       end
     end
@@ -297,18 +297,15 @@ module ol_collar_window
   `OL_ASSERT(a_shadow_no_landing, shadow_we |-> !saving[func_entry], clk_i, rst_ni)
 
   // Window commands
-  `OL_ASSERT(a_open_closed, head_cmd && head_kind_i == OP_WIN_OPEN && step_q == '0 |-> !open_o,
-             clk_i, rst_ni)
-  `OL_ASSERT(a_open_aligned, head_cmd && head_kind_i == OP_WIN_OPEN |->
-             head_addr_i[BASE_LSB-1:0] == '0 &&
+  `OL_ASSERT(a_open_closed, head_cmd && head_open_i && step_q == '0 |-> !open_o, clk_i, rst_ni)
+  `OL_ASSERT(a_open_aligned, head_cmd && head_open_i |-> head_addr_i[BASE_LSB-1:0] == '0 &&
              int'(head_addr_i) + WIN_WORDS <= WORDS, clk_i, rst_ni)
-  `OL_ASSERT(a_slide_open, head_cmd && head_kind_i == OP_WIN_SLIDE |-> open_o, clk_i, rst_ni)
-  `OL_ASSERT(a_slide_in_range, head_cmd && head_kind_i == OP_WIN_SLIDE && step_q == '0 |->
+  `OL_ASSERT(a_slide_open, head_cmd && head_slide_i |-> open_o, clk_i, rst_ni)
+  `OL_ASSERT(a_slide_in_range, head_cmd && head_slide_i && step_q == '0 |->
              int'({base_q, BASE_LSB'(0)}) + WIN_WORDS + WIN_SLIDE <= WORDS, clk_i, rst_ni)
-  `OL_ASSERT(a_slide_restore_addr, issue_restore && !restoring &&
-             head_kind_i == OP_WIN_SLIDE |-> op_addr == step_addr, clk_i, rst_ni)
-  `OL_ASSERT(a_close_open, head_cmd && head_kind_i == OP_WIN_CLOSE && step_q == '0 |->
-             open_o, clk_i, rst_ni)
+  `OL_ASSERT(a_slide_restore_addr, issue_restore && !restoring && head_slide_i |->
+             op_addr == step_addr, clk_i, rst_ni)
+  `OL_ASSERT(a_close_open, head_cmd && head_close_i && step_q == '0 |-> open_o, clk_i, rst_ni)
 
   // Every live word lies in the eight addresses from the base.
   for (genvar entry = 0; entry < WIN_WORDS; entry++) begin : g_span
