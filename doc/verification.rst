@@ -625,7 +625,585 @@ Tests from the models
        repair register equals the fuse image, ready rises within the reload
        bound, and reads after writes are correct.
 
+Formal proofs
+-------------
+
+We prove the unit contracts that random simulation reaches least easily with SymbiYosys, which
+reads the RTL through the slang front end built into Yosys. Each proved unit has a checker and a
+proof harness in ``dv/formal/<unit>_check.sv`` and a job file ``dv/formal/<unit>.sby``. ``make
+formal`` runs every job file in that folder from the repository root, which the paths in the job
+files assume. It keeps one work folder and log per job in ``build/formal``, prints one line per
+job and fails unless every job ends in PASS. An error, a time-out or an undecided proof is a
+failure. The target is not part of ``make ci``.
+
+Checkers and harnesses
+~~~~~~~~~~~~~~~~~~~~~~
+
+A checker watches the unit's ports and keeps small models of its own next to it: the collar's
+mode, the kinds of the queued ops, the credits out per memory, or the sequence that a program
+must produce. Every property is one expression over the current cycle and these models, written
+as a clocked concurrent assertion such as ``assert property (@(posedge clk_i) disable iff
+(!rst_ni) !func_access || !test_access)``. The proof tool accepts no implication or delay in a
+property, so the past values that a property needs are registers of the checker. The same
+statements run in the simulator when a testbench binds the checker to its unit, and the
+assumptions are then checked as assertions of the environment. For example, the checkers bind
+to the top-level testbench as follows.
+
+.. code-block:: systemverilog
+
+   bind ol_resp ol_resp_check #(.MEM_INDEX(MEM_INDEX), .GEOM(GEOM)) u_formal_check (
+       .queue_count_i(count_q), .track_i(1'b1), .*);
+
+Properties about one op or entry among many follow a single one, picked by a free input
+(``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
+The harness instantiates the unit and its checker, leaves every other input free and assumes
+reset in the first cycle. The slang front end defines ``SYNTHESIS``, so the units' own
+``OL_ASSERT`` checks are not part of the proofs.
+
+Proofs by k-induction need invariants that tie a checker's model to the unit's registers. The
+harness states them as assertions named ``l_*``, which are proved along with the properties.
+They name internal registers of the unit, so a renamed register fails the job at elaboration
+and the invariant must follow it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Assumed of the environment
+   * - ``ol_collar``
+     - 256 words of 8 bits, 1 column bit
+     - No op is sent while the checker counts ``QUEUE_DEPTH`` ops without a credit back. No
+       window command is sent. At most one of claim, finish and ``release_svc`` per cycle.
+   * - ``ol_march``
+     - ``NUM_MEMS`` = 2, indices 0 to 3, microcode words 0 to 3 of each bank writable
+     - At most one credit back per op on the bus. A start only when idle, with the base index
+       at or below the last. ``resync_i`` only while idle or aborted. A mask write only at the
+       boundary and only to remove memories. No write to the running program's bank.
+   * - ``ol_resp``
+     - 256 words of 8 bits, 1 column bit
+     - Beats come back in issue order for in-range reads and fences, with the fence flag of
+       the op. At most 16 expectations are outstanding. Delay is free.
+   * - ``ol_diag``
+     - ``NUM_MEMS`` = 2
+     - With logging, at most one failing compare per cycle and none while the FIFO is full.
+   * - ``ol_stage`` with ``ol_collar``
+     - two stages each way, the collar as above
+     - The engine sends an op only while it has fewer than ``QUEUE_DEPTH`` ops out on its own
+       side of the stages, and none during resync. No window command is sent.
+   * - ``ol_rst_ctrl``
+     - both reset inputs change at any time, and the clock is free
+     - Both inputs low at the start.
+
+The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
+a last bit still run to element 15.
+
+Results
+~~~~~~~
+
+Times are wall-clock times of one job alone on eight cores. ``make formal`` runs the jobs side
+by side and took under a minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit
+     - Method
+     - Result
+     - Time
+     - What it leaves out
+   * - Test and functional side never drive the macro in the same cycle, and every macro
+       access is exactly one side's with that side's fields (``a_port_*``)
+     - ``ol_collar``
+     - prove (PDR)
+     - pass
+     - 12 s, one job for every collar row
+     - In-field windows. Address and data of test ops at the macro.
+   * - No test op reaches the macro unless the collar is claimed and owns the port, and
+       ``owned`` rises as specified after a read in the claim cycle (``a_port_owned``,
+       ``a_credit_owned``, ``a_owned``, ``a_mode``)
+     - ``ol_collar``
+     - prove (PDR)
+     - pass
+     -
+     - In-field windows
+   * - Every functional transfer gets its response exactly one cycle later, a refused read
+       returns zero, and no response comes without a transfer (``a_rvalid``, ``a_err``,
+       ``a_rdata``, ``a_refused_flag``, ``a_ready``)
+     - ``ol_collar``
+     - prove (PDR)
+     - pass
+     -
+     - Collar reset with a read in flight
+   * - Credits equal dequeued ops, the queue never overflows, and beats follow reads and
+       fences (``a_credit_queued``, ``a_queue_count``, ``a_beat``, ``a_beat_data``,
+       ``a_test_idle``)
+     - ``ol_collar``
+     - prove (PDR)
+     - pass
+     -
+     - Register stages
+   * - With no functional request, a queued op leaves within ``QUEUE_DEPTH`` owned cycles
+       (``a_progress``)
+     - ``ol_collar``
+     - prove (PDR)
+     - pass
+     -
+     - Progress in service with a window open
+   * - The engine's credit count is ``QUEUE_DEPTH`` less the ops in flight and never above it,
+       no op issues without a credit, and ``inflight_o`` and ``credits_home_o`` agree
+       (``a_credit_*``, ``a_inflight``, ``a_credits_home``)
+     - ``ol_march``
+     - prove (k-induction, depth 4)
+     - pass
+     - 17 s, one job for every engine row
+     - Memories 2 to 15
+   * - Every op of a run follows the program: element, index, step, kind, polarity, mode,
+       background and mask, and injected ops pass unchanged (``a_order_*``, ``a_inject``)
+     - ``ol_march``
+     - prove (k-induction, depth 4)
+     - pass
+     -
+     - Indices above 3. The fail FIFO reservation.
+   * - No op after an abort (``a_abort_quiet``, ``a_order_run``)
+     - ``ol_march``
+     - prove (k-induction, depth 4)
+     - pass
+     -
+     -
+   * - ``done_o`` pulses once per run, when it has ended or been aborted and every credit is
+       home (``a_done``, ``a_done_once``)
+     - ``ol_march``
+     - prove (k-induction, depth 4)
+     - pass
+     -
+     - Hold and pause timing
+   * - Every expectation is taken by exactly one beat in order, one compare comes per read
+       beat with the fields and expected word of its own op, and the signature folds the raw
+       reads in order (``a_queue_count``, ``a_compare_count``, ``a_idle``,
+       ``a_tracked_compare``, ``a_misr*``)
+     - ``ol_resp``
+     - prove (k-induction, depth 4)
+     - pass
+     - 5 s
+     - ``cmp_o.misr``
+   * - Entries pop in push order, count, free and empty agree, and no fail is lost
+       (``a_order``, ``a_count``, ``a_free``, ``a_empty``, ``a_retire``)
+     - ``ol_diag``
+     - prove (k-induction, depth 4)
+     - pass
+     - 18 s
+     - First-fail records and the first failing memory
+   * - Each stage delays by its stage count and clears on resync. Behind two stages each way
+       the collar's queue never overflows and no credit comes back that the engine did not
+       spend, with the credit discipline counted on the engine's side (``a_stage_delay``,
+       ``a_staged_queue``, ``a_staged_credit``)
+     - ``ol_stage``
+     - prove (PDR)
+     - pass
+     - 4 s
+     - Other stage counts. The controller reset. The seven-cycle credit round trip.
+   * - Isolation is high in the cycle before either internal reset asserts, except at
+       power-up, and each internal reset releases before its isolation drops
+       (``a_*_iso_first``, ``a_*_iso_in_reset``, ``a_*_release_first``)
+     - ``ol_rst_ctrl``
+     - prove (PDR, asynchronous inputs)
+     - pass
+     - 1 s
+     - The latencies in edges. Metastability.
+   * - Every cover statement of a checker is reached (``*_cover.sby``)
+     - all six
+     - cover (depth 20 to 30)
+     - pass
+     - 1 to 12 s
+     -
+
+The done check found that an abort arriving in the drain phase, in the cycle the last credit
+came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
+sends such an abort when software aborts in the last cycles of a batch. The engine now takes an
+abort only in its fetch and run phases.
+
+``cmp_o.misr`` of ``ol_resp`` is written only under reset, and the slang front end reads such
+a field as undefined, so no property uses it.
+
+Each proof was shown to fail. We planted one fault at a time in a copy of the unit and ran its
+job. For the k-induction jobs we ran 24 cycles of bounded checking instead, with the ``l_*``
+invariants left out, so that the properties themselves catch the fault. Every run gave a
+counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Failed
+   * - ``ol_collar`` owns the port in the cycle after a claim that met a read
+     - ``a_owned``, ``a_port_owned``
+   * - ``ol_collar`` issues test ops in dirty mode
+     - ``a_port_exclusive``
+   * - ``ol_collar`` lets a claimed memory's functional request reach the macro
+     - ``a_port_test``, ``a_owned``
+   * - ``ol_collar`` drops the credit of an op that follows a read
+     - ``a_queue_count``
+   * - ``ol_collar`` does not count a dequeue in a cycle with an enqueue
+     - ``a_queue_count``, ``a_credit_queued``
+   * - ``ol_collar`` leaves a bubble after each read
+     - ``a_progress``
+   * - ``ol_collar`` gives no ``rvalid`` to refused reads
+     - ``a_rvalid``
+   * - ``ol_march`` issues without a credit
+     - ``a_credit_bound``
+   * - ``ol_march`` always steps the index up
+     - ``a_order_index``
+   * - ``ol_march`` skips a slot in four-op elements
+     - ``a_order_step``
+   * - ``ol_march`` ignores ``abort_i`` in the cycle it arrives
+     - ``a_abort_quiet``
+   * - ``ol_march`` takes an abort in its drain phase
+     - ``a_done``
+   * - ``ol_resp`` pops twice on a fence
+     - ``a_compare_count``
+   * - ``ol_resp`` pushes reads beyond the memory's size
+     - ``a_queue_count``
+   * - ``ol_resp`` takes the signature feedback from the wrong bit
+     - ``a_misr``
+   * - ``ol_diag`` pops the newest entry first
+     - ``a_order``
+   * - ``ol_diag`` counts one entry too few as free
+     - ``a_free``
+   * - ``ol_diag`` drops a fail that meets a pop
+     - ``a_count``
+   * - ``ol_stage`` clears only its first register
+     - ``a_stage_delay``
+   * - ``ol_collar`` returns a credit when an op enters an empty queue
+     - ``a_staged_queue``, ``a_staged_credit``
+   * - ``ol_rst_ctrl`` asserts reset together with isolation
+     - ``a_*_iso_first``
+   * - ``ol_rst_ctrl`` drops isolation together with the release
+     - ``a_*_release_first``
+
 Test plan
 ---------
 
-The tests are listed in ``dv/tests/tests.list``.
+The top-level testbench (``dv/tb/tb.sv``) holds ``ol_mbist`` with the default ``GEOM``, one
+macro model per memory with that memory's geometry, and the fuse box model. ``clk_i`` runs at
+64 MHz. TCK runs free just under 16 MHz, with its period and phase drawn from the seed, so the
+two clocks meet at a different point in every run. Each test is a task of the testbench, chosen
+with ``+test=NAME`` and seeded once from ``+seed=N``. ``dv/tests/tests.list`` gives every run
+with its build (``NUM_MEMS`` of 1 or 16) and seed. A run prints ``TEST PASSED`` at the end, or a
+``TEST FAILED:`` line with the reason and the cycle for each failed check.
+
+Every test starts from random macro contents, poked into the macro models and the reference
+model alike. At start the testbench takes every register address from the model by its header
+name and checks its own field constants against what the model exposes: the March C- and
+retention words and the fuse record layout.
+
+Expected results come from the reference model or from the testbench's own records, never from
+the design. For each batch that the budget rule gives, the testbench calls ``olm_run`` and
+takes the verdicts, first-fail records, fail log and signatures from it. The batch plan, the
+skipped, cancelled and aborted verdicts and the first failing memory are worked out by the
+testbench from the registers it wrote, the rule of the specification and the issue order of the
+lockstep batch. Verdicts of every memory, ``STATUS``, ``IRQ_STATUS`` and the interrupt outputs
+are checked after every run, and the records through the ``MEM_SEL`` view.
+
+These checks run in every test:
+
+- A scoreboard per memory keeps its own copy of every functional write with its bit mask, and
+  checks every accepted read against it. Bits written by the test side stay marked until
+  ``RELEASE``, and an accepted read of such a bit fails. Words behind a spare that was never
+  written, and all words after a collar reset, are unknown and not compared.
+- In service every accepted transfer must reach the macro in its own cycle, and a macro access
+  that no accepted transfer explains counts as a test operation.
+- Concurrent assertions: ``func_rvalid_o`` exactly one cycle after a read transfer, no response
+  without a transfer, zero data on a refused read, no read and write together at a macro, and
+  the fuse handshake.
+- An APB transfer outside reset has no wait state, and a functional request to a memory in
+  service waits at most four cycles.
+- A watchdog ends a run after 2,000,000 cycles.
+
+We checked that the checks can fail by breaking the testbench on purpose: a fault list loaded
+into the macros but not into the model, a preloaded word that differs between the two models,
+and a backdoor write behind the scoreboard each failed the run at once.
+
+Tests
+~~~~~
+
+Status is that of the last run of the list. A failing run stays in the list until the design is
+fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 52 18
+
+   * - Test
+     - Builds
+     - What it checks
+     - Status
+   * - ``march_cm_basic``
+     - 1, 16
+     - March C- on memory 0 with traffic on every memory: pass, no record, dirty memory refuses
+       reads until ``RELEASE``.
+     - passing
+   * - ``march_cm_each_geometry``
+     - 16
+     - March C- on each of the sixteen memories alone.
+     - passing
+   * - ``fault_<kind>``
+     - 1, 16
+     - One run per case file on memory 0 (``sa0``, ``sa1``, ``tf_up``, ``tf_down``, ``cfid_up``,
+       ``cfid_down``, ``cfst``, ``cfwd_w0``, ``cfwd_w1``, ``af_none``, ``af_extra``,
+       ``af_shared``, ``retention``): March C-, then a random background, direction and address
+       order with fail logging. Verdict, first-fail record and log against the model.
+     - passing
+   * - ``fault_multi``
+     - 16
+     - ``mixed.faults`` on eight memories in one batch, then the same group with logging, one
+       memory per batch. First failing memory over the batches.
+     - passing
+   * - ``ucode_rwr_wdf``
+     - 1, 16
+     - March C- misses the w1 write disturb of ``cfwd_w1``. A RAM program with
+       ⇑(r1,w1,r1) finds it at step 2.
+     - passing
+   * - ``either_order``
+     - 1, 16
+     - A read-only either-order element on placed contents finds its first fail at the low end
+       ascending and the high end descending, then March C- descending.
+     - passing
+   * - ``addr_modes``
+     - 1, 16
+     - First fail column-fast and row-fast on placed contents, and ``cfid_down``, whose
+       aggressor is visited before the victim in one order and after it in the other.
+     - passing
+   * - ``backgrounds``
+     - 1, 16
+     - Each background against our own table (one flipped bit on a filled memory), then
+       March C- with faults under all four backgrounds.
+     - passing
+   * - ``mixed_batch_time``
+     - 16
+     - Nine memories of 256 to 1,024 words with 0 to 2 stages each way in one batch, within 10
+       times the largest size plus 64 cycles.
+     - passing
+   * - ``budget_skip``
+     - 16
+     - Random weights and budget: a memory over the budget is skipped and sees no test
+       operation, the rest run in several batches in index order, and the weights of memories
+       with test operations in one cycle never exceed the budget.
+     - passing
+   * - ``abort_mid_element``
+     - 1, 16
+     - Abort at a random cycle under traffic: aborted verdict, no test operation after the
+       drain, dirty memory, ``REFUSED`` set and cleared, reads back after ``RELEASE``, then a
+       new run.
+     - passing
+   * - ``ucode_reload_mid_element``
+     - 1, 16
+     - Random RAM program. The other bank is rewritten during the run without effect, a write
+       to the active bank is refused, and the new bank runs next.
+     - passing
+   * - ``fifo_full_last_address``
+     - 1, 16
+     - Sixteen fails end on the last address of an element (a read element, and a read-write
+       element). The engine stops with the FIFO full and resumes, and the slowly popped log
+       matches the model entry for entry.
+     - passing
+   * - ``misr_preloaded``
+     - 1, 16
+     - Read-only program on preloaded contents: signature against the model and against our
+       own computation, with the check on, with a wrong expected signature, and off.
+     - passing
+   * - ``retention_drf``
+     - 1, 16
+     - ``retention.faults`` with the retention pass alone (short pause passes, long pause fails
+       with the logged records of the case file), then March C- with the retention option.
+     - passing
+   * - ``bira_existing_repair``
+     - 1, 16
+     - ``bira.faults`` under a fuse repair that hides two of its fails. The BIRA run sees every
+       fail with the repair outputs off, loads rows 0x010 and 0x1FC with the spare I/O on bit
+       17, which cover every logged fail, and a second run passes. With ``sa1`` added the map is
+       unrepairable, the repair stays and the repair interrupt rises.
+     - passing
+   * - ``commit_random``
+     - 1, 16
+     - A budget, group, weight or algorithm commit at a random point of a run, away from
+       element boundaries: pending bits, refused writes to the pending groups and the microcode,
+       the cancelled member, and the new algorithm at the next run.
+     - passing
+   * - ``commit_pending_refusal``
+     - 1, 16
+     - An idle commit applies at once. During a run each group is committed in turn, its writes
+       are refused and the other groups' writes are not, and the pending bits clear at their
+       boundary.
+     - passing
+   * - ``jtag_access_16mhz``
+     - 1, 16
+     - IDCODE, Capture-IR and BYPASS, then random accesses with exactly four cycles in
+       Run-Test/Idle: ready at every capture, data through the TAP and APB alike, error flag on
+       refused accesses, polls that repeat the result.
+     - passing
+   * - ``jtag_fifo_poll_once``
+     - 1, 16
+     - Each TAP read of ``FIFO_POP`` pops once however often its result is polled, in model
+       order.
+     - passing
+   * - ``jtag_trst_offsets``
+     - 1, 16
+     - ``trst_ni`` at sixteen offsets after the Update-DR of a write: the data lands, and a
+       ``CMD`` start runs exactly once.
+     - passing
+   * - ``apb_tap_same_cycle``
+     - 1, 16
+     - TAP accesses among back-to-back APB writes: both land, and a TAP read returns a value
+       that APB wrote.
+     - passing
+   * - ``apb_errors``
+     - 1, 16
+     - Unlisted addresses, writes to read-only registers, write-only reads, byte strobes,
+       partial strobes on ``CMD``, ``RELEASE``, ``SW_REPAIR`` and microcode, run value 3, a
+       second pending start, the active bank and a pending group.
+     - passing
+   * - ``claim_under_traffic``
+     - 1, 16
+     - A request in every cycle: refused responses start within 64 cycles of the start, no
+       transfer is accepted while claimed, and the run still meets 10n + 64.
+     - passing
+   * - ``rst_mid_batch``
+     - 1, 16
+     - ``rst_ni`` alone during a batch: traffic to memories in service stays correct within
+       its wait bound, configuration and verdicts reset, the batch becomes dirty, and a new run
+       matches the model.
+     - passing
+   * - ``memrst_alone_traffic``
+     - 1, 16
+     - ``mem_rst_ni`` alone during a run and again for one to three cycles: ready low from the
+       fall and high again once, within 2,048 cycles, aborted verdict, repair reloaded, reads
+       after writes correct.
+     - passing
+   * - ``rst_first_cycle``
+     - 1, 16
+     - An APB access and a functional write and read in the first cycle after ``rst_ni``,
+       ``mem_rst_ni``, both, and a TAP access after ``trst_ni``.
+     - passing
+   * - ``dirty_after_run``
+     - 1, 16
+     - Writes to a dirty memory reach the macro, reads are refused with zero data and set
+       ``REFUSED``, ``RELEASE`` returns the written data, a second ``RELEASE`` changes nothing.
+     - passing
+   * - ``sw_repair_offline``
+     - 1, 16
+     - Row repair of the dirty memory hides ``sa1``, and a spare I/O onto the stuck spare cell
+       of ``spare_io`` fails, as the model predicts. Repair outputs and ``REPAIR_W0``/``W1``.
+     - passing
+   * - ``sw_repair_mid_run``
+     - 1, 16
+     - A row repair written during the memory's batch leaves the run unchanged and reaches the
+       macro only after its last test operation.
+     - passing
+   * - ``sw_repair_in_service_refused``
+     - 1, 16
+     - Rewrite, clear, a named free entry and spare I/O changes of a memory in service are
+       refused (status field) and leave the mapping and the data in the repaired row as they
+       were.
+     - passing
+   * - ``boot_fuse_load``
+     - 1, 16
+     - Random fuse records with repairs and one bad record: ``FUSE_ERR``, repair outputs,
+       ``REPAIR_W0``/``W1``, traffic on the repaired rows, a good record at the next key-on, and
+       ``spare_row`` faults seen through the repair.
+     - passing
+   * - ``boot_rst_during_load``
+     - 1, 16
+     - ``rst_ni`` during a fuse read and after the last one, and both release orders at
+       power-up: every collar loads the current records and becomes ready.
+     - passing
+   * - ``offline_cm_time``
+     - 1, 16
+     - March C- on memory 0 alone within 41,024 cycles from the ``CMD`` access cycle to the
+       first cycle of ``irq_done_o``. The run prints ``MEASURED offline_cm_cycles=N``.
+     - passing (40,983 cycles)
+   * - ``infield_cm_time``
+     - 1, 16
+     - In-field March C- over memory 0 alone in the in-field group under 50% random load, within
+       220,000 cycles from the ``CMD`` access cycle to the first cycle of ``irq_done_o``. No
+       request waits more than four cycles, and exactly one save and one restore per word plus
+       80 operations per window reach the macro. The run prints ``MEASURED
+       infield_cm_cycles=N max_wait=W``.
+     - passing (185,286 cycles at 1 and 185,369 at 16, longest wait 2)
+   * - ``infield_fault``
+     - 1, 16
+     - The ``sa0`` list with traffic on every word of memory 0 but the faulty one, random
+       background and order: fail verdict, fail interrupt, first failing memory and first-fail
+       record as ``olm_run_infield`` predicts, and the memory stays in service.
+     - passing
+   * - ``infield_abort``
+     - 1, 16
+     - Abort at a random point of an in-field run under traffic: aborted verdict, done
+       interrupt, no record, no test operation 200 cycles after the abort, and a new run passes.
+     - passing
+   * - ``infield_rst_ctrl``
+     - 1, 16
+     - ``rst_ni`` alone while a window is open under 50% load: reads stay correct and waits
+       within four cycles, the collar writes back at most its eight words and then stays quiet,
+       verdicts and ``MODE`` return to reset, and a new run passes.
+     - passing
+   * - ``infield_memrst``
+     - 1, 16
+     - ``mem_rst_ni`` alone while a window is open: aborted verdict with the done interrupt,
+       ``func_ready_o`` low during the reset and back after the repair reload, new writes read
+       back, and a new run passes.
+     - passing
+   * - ``infield_group_budget``
+     - 16
+     - Memories 1, 5, 7, 11 and 14 in the in-field group with a budget of 6. Memory 5 (weight 9)
+       is skipped and never touched, the others pass one after another in index order, and no
+       memory outside the group sees a test operation.
+     - passing
+
+Planned tests
+~~~~~~~~~~~~~
+
+Most of these need features that the specification describes and that are not built yet: soft
+repair in operation and the repair window for a memory in service. The in-field tests that need
+neither are planned cases that the in-field tests above do not yet reach.
+``bira_random_maps`` needs fault lists written at run time, and the unit testbench of the
+analysis covers the random maps meanwhile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``infield_soft_repair_after_rst``
+     - A fuse repair in a collar, ``rst_ni`` alone, then a window fail with soft repair: the
+       free entry is taken from the collar's own register and the fuse repair stays.
+   * - ``infield_rowfast_commit``
+     - A commit of row-fast addressing during an in-field run changes nothing until the next
+       run, and every window saves and restores the words it tests.
+   * - ``infield_window_edge_soft_repair``
+     - A coupling fault seen only by a window's last read: the slide waits for the fence and the
+       compare, and the row is repaired before it returns to service.
+   * - ``infield_restore_collision``
+     - A functional write to a window word in the cycle of its restore write: the read after it
+       returns the write.
+   * - ``infield_abort_fifo_full``
+     - An in-field abort while the window's reads wait for a full fail FIFO that nobody pops.
+   * - ``infield_busy_abort``
+     - A functional request in every cycle to a memory with a live window, then an abort: the
+       restore steals its cycles and the abort completes.
+   * - ``infield_rst_during_save``, ``infield_mem_rst_mid_window``,
+       ``infield_abort_during_repair``, ``infield_mem_rst_during_repair``
+     - The counterexamples of the window models, as described under "Tests from the models".
+   * - ``sw_repair_window``
+     - A free-row software repair of a memory in service under traffic: the window opens over
+       the row's block, the data moves into the spare row and every read stays correct.
+   * - ``bira_random_maps``
+     - Random fail maps of the specification's distribution through BIRA runs, verdict against
+       the model's exhaustive search and assignment applied to the map.
+
+Not covered yet: the TAP overrun flag (at 16 MHz a second access cannot arrive while one is in
+flight), ``SW_REPAIR`` refused while a repair is busy (busy only on the repair window path), an
+abort with no run active clearing a pending request, and ``MEM_CFG`` or ``MEM_SEL`` beyond
+``NUM_MEMS`` in the one-memory build, whose behaviour the specification leaves open.

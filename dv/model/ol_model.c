@@ -1201,6 +1201,82 @@ int olm_run(int mem_mask, int alg, int background, int either_down, int addr_mod
   return 0;
 }
 
+/* In-field window walk over one memory, column-fast. A window saves the words that enter it,
+   runs every element over its eight words and restores the words that leave it, so the four
+   words shared with the next window keep the data saved when they first entered. */
+#define WINDOW_WORDS 8
+#define WINDOW_SLIDE 4
+
+int olm_run_infield(int mem, int alg, int background, int either_down)
+{
+  struct memory *target;
+  uint64_t saved[MAX_WORDS];
+  int words;
+  int base;
+
+  if (!valid_mem(mem, "olm_run_infield") || alg < 0 || alg > 3 || background < 0 ||
+      background > 3 || (either_down & ~1)) {
+    model_error("olm_run_infield: memory %d, algorithm %d, background %d, either_down %d", mem,
+                alg, background, either_down);
+    return -1;
+  }
+  target = &mems[mem];
+  words = words_of(target);
+  target->verdict = OL_VERDICT_PASS;
+  target->ff_valid = 0;
+  target->ff_addr = target->ff_element = target->ff_step = 0;
+  target->ff_expected = target->ff_actual = 0;
+  target->misr = 0;
+  memset(target->failmap, 0, sizeof target->failmap);
+
+  for (base = 0; base + WINDOW_WORDS <= words; base += WINDOW_SLIDE) {
+    int first_new = base == 0 ? 0 : WINDOW_WORDS - WINDOW_SLIDE;
+    int last_window = base + WINDOW_SLIDE + WINDOW_WORDS > words;
+    int leaving = last_window ? WINDOW_WORDS : WINDOW_SLIDE;
+    int element;
+    int i;
+
+    for (i = first_new; i < WINDOW_WORDS; i++) {
+      saved[base + i] = read_word(target, base + i);
+    }
+
+    for (element = 0; element < NUM_ELEMS; element++) {
+      unsigned word = (unsigned)olm_program_word(alg, element);
+      unsigned order = word & 0x3u;
+      int ops = (int)((word >> OL_UC_COUNT_SHIFT) & 0x3u) + 1;
+      int down;
+      int n;
+
+      if (order == OL_UC_ORDER_EITHER) {
+        order = either_down ? OL_UC_ORDER_DOWN : OL_UC_ORDER_UP;
+      }
+      down = order == OL_UC_ORDER_DOWN;
+      for (n = 0; n < WINDOW_WORDS; n++) {
+        int addr = base + (down ? WINDOW_WORDS - 1 - n : n);
+        int step;
+        for (step = 0; step < ops; step++) {
+          uint64_t polarity = (word & OL_UC_POL_ONE(step)) ? ~0ull : 0;
+          uint64_t data = (background_word(target, background, addr) ^ polarity) &
+                          width_mask(target->width);
+          if (word & OL_UC_KIND_READ(step)) {
+            compare(mem, addr, element, step, data, 0, 0);
+          } else {
+            write_word(target, addr, data, ~0ull);
+          }
+        }
+      }
+      if (word & OL_UC_LAST) {
+        break;
+      }
+    }
+
+    for (i = 0; i < leaving; i++) {
+      write_word(target, base + i, saved[base + i], ~0ull);
+    }
+  }
+  return 0;
+}
+
 /* Run records */
 static const struct memory *record(int mem, const char *caller)
 {

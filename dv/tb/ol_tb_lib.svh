@@ -659,7 +659,12 @@ function automatic void model_batch(int mask, int opts, tb_cfg_t cfg, bit merge 
   misr_mode = (opts & CMD_MISR) != 0;
   log_on = (opts & CMD_LOG) != 0;
   words = batch_words(mask);
-  for (int m = 0; m < NUM_MEMS; m++) if ((mask >> m) & 1) model_repair(m);
+  // a BIRA batch runs with its repair outputs disabled
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (!((mask >> m) & 1)) continue;
+    if (opts & CMD_BIRA) olm_set_repair(m, 0, 0, 0, 0, 0, 0);
+    else model_repair(m);
+  end
   status = olm_run(mask, cfg.alg, cfg.background, cfg.either_down, cfg.addr_mode, misr_mode,
                    log_on);
   if (status < 0) tb_fail($sformatf("model run of mask 0x%0h returned %0d", mask, status));

@@ -39,6 +39,9 @@ package ol_tb_pkg;
   import "DPI-C" function int unsigned olm_reg(input string name);
   import "DPI-C" function int olm_program_word(input int alg, input int elem);
   import "DPI-C" function int olm_set_retention_delay(input int cycles);
+  import "DPI-C" function int olm_bira_exhaustive(input int mem);
+  import "DPI-C" function int olm_bira_row(input int k);
+  import "DPI-C" function int olm_bira_io();
   import "DPI-C" function void olm_write(input int mem, input int addr, input longint data,
                                          input longint bmask);
   import "DPI-C" function longint olm_read(input int mem, input int addr);
@@ -123,6 +126,9 @@ package ol_tb_pkg;
   localparam int unsigned MEMST_STATE_SHIFT = 4;
   localparam int unsigned MEMST_FUSE_ERR = 1 << 9;
   localparam int unsigned MEMST_MISR_MATCH = 1 << 10;
+  localparam int unsigned MEMST_BIRA_DONE = 1 << 11;
+  localparam int unsigned MEMST_BIRA_REPAIRABLE = 1 << 12;
+  localparam int unsigned MEMST_BIRA_OVERFLOW = 1 << 13;
 
   localparam int unsigned STATE_SERVICE = 0;
   localparam int unsigned STATE_CLAIMED = 1;

@@ -1766,6 +1766,114 @@ task automatic test_boot_rst_during_load();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Redundancy analysis over an existing repair
+
+function automatic tb_repair_t decode_repair(bit [31:0] word0, bit [31:0] word1);
+  tb_repair_t rep;
+  rep.row0 = word0[11:0];
+  rep.row0_en = word0[12];
+  rep.row1 = word0[24:13];
+  rep.row1_en = word0[25];
+  rep.io = word0[31:26];
+  rep.io_en = word1[0];
+  return rep;
+endfunction
+
+// Every fail of the log lies in a spare row, or is the spare I/O bit alone
+function automatic bit repair_covers(int m, tb_repair_t rep);
+  foreach (expect_log[i]) begin
+    int row;
+    row = expect_log[i].addr >> mem_col_bits(m);
+    if (rep.row0_en && rep.row0 == row) continue;
+    if (rep.row1_en && rep.row1 == row) continue;
+    if (rep.io_en && expect_log[i].mask == (64'd1 << rep.io)) continue;
+    return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+task automatic bira_run(output tb_repair_t found, output bit [31:0] mem_status,
+                        output bit [31:0] irq_status);
+  bit [31:0] word0;
+  bit [31:0] word1;
+  int enabled[$];
+  monitors[0].test_cycles.delete();
+  monitors[0].record_test_cycles = 1'b1;
+  irq_done_rise = -1;
+  fork
+    run_prod(1, CMD_BIRA | CMD_LOG);
+    forever begin
+      @(tb_cb);
+      if (irq_done_rise >= 0) break;
+      if (func_vifs[0].cb.rep_row_en != 0 || func_vifs[0].cb.rep_io_en)
+        enabled.push_back(int'(cycle_now()));
+    end
+  join
+  tb_check(monitors[0].test_cycles.size() > 0, "no test operation seen in the BIRA run");
+  foreach (enabled[i])
+    if (enabled[i] >= monitors[0].test_cycles[0] && enabled[i] <= monitors[0].test_cycles[$]) begin
+      tb_fail($sformatf("repair outputs enabled at cycle %0d during the BIRA batch", enabled[i]));
+      break;
+    end
+  select_mem(0);
+  reg_read(ra("MEM_STATUS"), mem_status);
+  reg_read(ra("REPAIR_W0"), word0);
+  reg_read(ra("REPAIR_W1"), word1);
+  reg_read(ra("IRQ_STATUS"), irq_status);
+  found = decode_repair(word0, word1);
+  if (word1 != fuse_w1(found))
+    tb_fail($sformatf("REPAIR_W1 0x%08h is not a valid record for REPAIR_W0 0x%08h", word1,
+                      word0));
+endtask
+
+task automatic test_bira_existing_repair();
+  tb_repair_t old_rep;
+  tb_repair_t found;
+  bit [31:0] mem_status;
+  bit [31:0] irq_status;
+  // the old repair hides the fail at 0x100 and part of the two-bit word at 0x040
+  old_rep = '{row0_en: 1'b1, row0: 12'h040, row1_en: 1'b0, row1: 0, io_en: 1'b1, io: 3};
+  set_fuse_record(0, old_rep);
+  bring_up();
+  check_repair_outputs(0, "after power-up");
+  load_faults(case_path("bira"));
+  isolate(0);
+  commit_idle();
+  traffic_except(1, 0.3);
+
+  bira_run(found, mem_status, irq_status);
+  tb_check(olm_bira_exhaustive(0) == 1, "model search finds the bira case unrepairable");
+  tb_check(mem_status[11] && mem_status[12] && !mem_status[13],
+           $sformatf("MEM_STATUS BIRA bits %b after a repairable map", mem_status[13:11]));
+  tb_check(!irq_status[2] && !tb_cb.irq_repair, "repair interrupt after a repairable map");
+  tb_check(repair_covers(0, found),
+           $sformatf("new repair %p leaves a logged fail uncovered", found));
+  tb_check(found.io_en && found.io == 17 && found.row0_en && found.row1_en &&
+           ((found.row0 == 12'h010 && found.row1 == 12'h1FC) ||
+            (found.row0 == 12'h1FC && found.row1 == 12'h010)),
+           $sformatf("new repair %p differs from rows 0x010, 0x1FC and bit 17", found));
+  repair[0] = found;
+  model_repair(0);
+  forget_repaired(0);
+  check_repair_outputs(0, "after the BIRA load");
+
+  run_prod(1);
+  tb_check(expect_verdict[0] == VERDICT_PASS, "model still fails with the BIRA repair");
+
+  // one more row makes the map unrepairable, and the repair stays
+  load_faults(case_path("sa1"));
+  bira_run(found, mem_status, irq_status);
+  tb_check(olm_bira_exhaustive(0) == 0, "model search finds three bad rows repairable");
+  tb_check(mem_status[11] && !mem_status[12],
+           $sformatf("MEM_STATUS BIRA bits %b after an unrepairable map", mem_status[13:11]));
+  tb_check(irq_status[2] && tb_cb.irq_repair === 1'b1,
+           "no repair interrupt after an unrepairable map");
+  tb_check(found == repair[0], $sformatf("repair changed to %p after an unrepairable map", found));
+  check_repair_outputs(0, "after an unrepairable map");
+  stop_traffic();
+endtask
+
+//-------------------------------------------------------------------------------------------------
 // Retention pass
 task automatic test_retention_drf();
   int hold;
@@ -1846,10 +1954,12 @@ task automatic run_test(string name);
     "boot_fuse_load": test_boot_fuse_load();
     "boot_rst_during_load": test_boot_rst_during_load();
     "retention_drf": test_retention_drf();
+    "bira_existing_repair": test_bira_existing_repair();
     "offline_cm_time": test_offline_cm_time();
     default: begin
       if (name.len() > 6 && name.substr(0, 5) == "fault_")
         test_fault(name.substr(6, name.len() - 1));
+      else if (name.len() > 8 && name.substr(0, 7) == "infield_") run_infield_test(name);
       else tb_fail($sformatf("no test named %s", name));
     end
   endcase

@@ -303,6 +303,7 @@ module tb #(
 
   `include "ol_tb_lib.svh"
   `include "ol_tb_tests.svh"
+  `include "ol_tb_infield_tests.svh"
 
   // Test selection
   initial begin
