@@ -24,7 +24,7 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - After either core reset the collars empty their test queues, and the controller waits for
        both resets to end and every collar to be idle, then resets credits, expectations and
        reservations.
-     - ``rst_mid_batch``, ``memrst_alone_traffic``; the in-field cases are planned
+     - ``rst_mid_batch``, ``memrst_alone_traffic``, ``infield_rst_ctrl``, ``infield_memrst``
    * - DR-02
      - After ``rst_ni`` alone, soft allocation forgets a fuse repair held in a collar and hands
        the same spare row to a new fail.
@@ -97,7 +97,7 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - An in-field abort waits for a window whose reads wait for a full fail FIFO that nobody pops.
      - medium
      - An in-field abort skips the window's remaining test operations and closes the window.
-     - planned ``infield_abort_fifo_full``
+     - ``infield_abort`` (without a full FIFO); planned ``infield_abort_fifo_full``
    * - DR-13
      - An offline claim waits for a cycle without a functional request and never gets one.
      - medium
@@ -117,7 +117,7 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - high
      - The repair outputs of a BIRA run's memories are disabled from the claim to the end of the
        run, and the new assignment replaces the whole repair register.
-     - planned ``bira_existing_repair``
+     - ``bira_existing_repair``
    * - R2-2
      - After a production run, or ``rst_ni`` in the middle of one, a functional read returns March
        data that functional logic never wrote.

@@ -59,3 +59,34 @@ Weaknesses
    * - The multi-bit TCK-to-core crossing relies on its handshake
      - The timing constraints give the crossing's data no maximum-delay bound, because the clock
        groups are asynchronous.
+   * - The shared functional monitor is off for memories under in-field test
+     - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
+       access is not. The in-field tests check those memories with their own monitor and the
+       same scoreboard instead.
+   * - In-field runs of the retention pass
+     - Nothing prevents ``ALG.select = 3`` in an in-field run, which would pause each window.
+       The reference model's window walk has no pause, and no test covers it.
+   * - Full Verilator build of the testbench
+     - It takes about twenty minutes and hits an internal error with ``--debug``, which the
+       coverage step will have to work around.
+
+Mutants not yet caught
+----------------------
+
+Three rows of the mutant table survive every listed test and stay open, so their units
+(``ol_sched`` and ``ol_apb_view``) are not yet enabled in ``make mutants``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test that would catch it
+   * - 8, ``bira_analysed_q`` bit stuck at one
+     - ``bira_status_clear``: ``MEM_STATUS`` bits 13 to 11 read zero after reset, after a run
+       without BIRA, after an aborted BIRA run and after ``rst_ni`` alone.
+   * - 13, the hold state entering the retention pass instead of the drain
+     - ``commit_last_element``: a power commit that lands during the last element of a batch,
+       checked against the model's verdict and an exact count of test operations.
+   * - 14, ``MISR_EXP_LO`` writes ignoring ``pstrb_i``
+     - ``misr_exp_strobes``: byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI``.
+
