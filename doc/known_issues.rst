@@ -70,23 +70,24 @@ Weaknesses
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
 
-Mutants not yet caught
-----------------------
-
-Three rows of the mutant table survive every listed test and stay open, so their units
-(``ol_sched`` and ``ol_apb_view``) are not yet enabled in ``make mutants``:
+Failing tests
+-------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Row
-     - Test that would catch it
-   * - 8, ``bira_analysed_q`` bit stuck at one
-     - ``bira_status_clear``: ``MEM_STATUS`` bits 13 to 11 read zero after reset, after a run
-       without BIRA, after an aborted BIRA run and after ``rst_ni`` alone.
-   * - 13, the hold state entering the retention pass instead of the drain
-     - ``commit_last_element``: a power commit that lands during the last element of a batch,
-       checked against the model's verdict and an exact count of test operations.
-   * - 14, ``MISR_EXP_LO`` writes ignoring ``pstrb_i``
-     - ``misr_exp_strobes``: byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI``.
+   * - Test
+     - State
+   * - ``commit_last_element`` (both configurations, marked ``known`` in the test list)
+     - A budget commit during the last element of a batch leaves ``STATUS`` bit 8 (power
+       pending) clear when it is read right after the commit, although the shadow differs from
+       the active copy. The run itself executes exactly 10n operations and matches the model.
+       The cause is not yet found.
 
+Mutants not yet caught
+----------------------
+
+Row 13 of the mutant table (the hold state entering the retention pass instead of the drain)
+names ``commit_last_element``, which fails on the unchanged design, so the row cannot be judged
+and ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and 20)
+were each killed in a run outside CI.

@@ -1160,6 +1160,21 @@ fixed.
        is skipped and never touched, the others pass one after another in index order, and no
        memory outside the group sees a test operation.
      - passing
+   * - ``bira_status_clear``
+     - 1, 16
+     - ``MEM_STATUS`` bits 13 to 11 read zero after reset, after a run without BIRA, after an
+       aborted BIRA run and after ``rst_ni`` alone, and are set by a complete BIRA run.
+     - passing
+   * - ``commit_last_element``
+     - 1, 16
+     - A budget commit during the last element of a batch: the power group is pending until
+       the run ends, the run executes exactly 10n operations and the verdict matches the model.
+     - failing: the power pending bit reads clear right after the commit (listed as known)
+   * - ``misr_exp_strobes``
+     - 1, 16
+     - Byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI`` merge as the strobes select, and
+       leave other memories' values alone.
+     - passing
 
 Planned tests
 ~~~~~~~~~~~~~

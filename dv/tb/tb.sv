@@ -304,6 +304,7 @@ module tb #(
   `include "ol_tb_lib.svh"
   `include "ol_tb_tests.svh"
   `include "ol_tb_infield_tests.svh"
+  `include "ol_tb_extra_tests.svh"
 
   // Test selection
   initial begin
