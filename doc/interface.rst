@@ -445,7 +445,9 @@ first-fail record: physical address, expected word, actual word, element and ste
 failing memory of the run, over all its batches, is kept too, the lowest index winning a tie.
 With the retention option the records and the signature cover both the selected algorithm and
 the retention pass of each batch. Fails of the retention pass report the retention program's
-own element numbers (1 for its r0 element, 3 for its r1 element).
+own element numbers (1 for its r0 element, 3 for its r1 element) with the retention bit set in
+``FF_INFO`` and in the fail FIFO entry, so they cannot be mistaken for elements 1 and 3 of the
+selected algorithm.
 
 With fail logging on, every failing compare also enters the fail FIFO (16 entries): memory,
 physical address, element, step and fail mask. The FIFO is emptied when a production run with
@@ -553,8 +555,11 @@ Each collar holds a repair register with two row entries (enable, row) and one I
 
 A record whose parity does not match, or whose zero field is not zero, is bad: that memory gets
 no repair and its bit in ``FUSE_ERR`` is set. An all-zero record is a valid record without
-repair. ``REPAIR_W0`` and ``REPAIR_W1`` show the repair last written to the selected memory in
-this format, ready for fuse programming.
+repair. ``REPAIR_W0`` and ``REPAIR_W1`` show the selected memory's repair register in this
+format, ready for fuse programming. The controller keeps an image of every collar's register,
+which each chain operation refreshes. After a controller reset the image is empty until the
+controller has captured the chain, which it does during resynchronization, before any run or
+software repair starts. From then on the two registers always show what the collar holds.
 
 The fuse box interface is a request held high with a stable word address until a one-cycle
 acknowledge carries the data. The request then drops for at least one cycle.
@@ -565,14 +570,47 @@ Software repair
 ``SW_REPAIR`` writes one entry of one memory's repair register. For a memory that is claimed or
 dirty any entry can be written. If a run is testing that memory, the change waits until its batch
 has ended, so a remap never appears in the middle of an element. For a memory in service only a
-new row repair in a free entry (target 3, "any free row") is accepted, and it is applied through
-a repair window: the window opens over the aligned block of words that holds the row, the repair
-register changes while those words are redirected, and the restore writes their data into the
-spare row. Rewriting or clearing an enabled entry, and any spare I/O change, are refused for a
-memory in service. A request for a free row when both entries are enabled is refused and raises
-the repair interrupt. The ``SW_REPAIR`` write itself completes without an error, and the outcome
-of the request (busy, done or refused) shows in ``STATUS``. Only a write while a request is still
-busy is refused with ``pslverr_o``.
+new row repair in a free entry (target 3, "any free row") is accepted. Rewriting or clearing an
+enabled entry, and any spare I/O change, are refused for a memory in service. The free entry is
+chosen from the collar's own register, read by a chain capture, entry 0 before entry 1. A
+request for a free row when both entries are enabled is refused and raises the repair interrupt.
+
+The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request (busy,
+done or refused) shows in ``STATUS``. Only a write while a request is still busy is refused with
+``pslverr_o``. A memory in reset or without its repair loaded refuses the request.
+
+A row repair of a memory in service is applied through a repair window, because the spare row
+holds no data yet. The collar saves the row's words (``2**col_bits`` consecutive words starting
+at the row's first word) into its shadow buffer, so they are redirected, the repair register
+changes while they are redirected, and a close restores their data, which now lands in the spare
+row. Functional traffic goes on throughout under the window rules below. The request is busy
+until the close has restored every word of the row.
+
+The repair window needs the test bus, so it starts at a point where no test operation is being
+issued:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Activity when the request arrives
+     - When the repair window runs
+   * - no run
+     - at once
+   * - production run
+     - after the current batch has ended, before the next batch is claimed
+   * - in-field walk on another memory
+     - at the walk's next window boundary (after the fence and the window's compares, before the
+       slide or close), after which the walk goes on with its slide or close
+   * - in-field walk on the same memory, row outside the live window
+     - at the walk's next window boundary. The walk closes its window instead of sliding, runs
+       the repair window, and opens a fresh window at the next base
+   * - in-field walk on the same memory, row inside the live window
+     - no repair window. At the walk's next window boundary the register changes while the
+       row is still redirected by the live window, and the walk's slide or close writes the
+       row's data into the spare row. The request is done once those words are restored
+
+The last case is a soft repair of a word inside the live window. The window's elements are not
+run again for a software repair, and its compares keep counting toward the memory's verdict.
 
 In-field windows
 ----------------
@@ -598,10 +636,36 @@ the macro only in a cycle with no functional request at the collar. When functio
 have blocked a pending test-side operation for two consecutive cycles, the collar holds
 ``func_ready_o`` low for one cycle and issues that operation.
 
-A window fail with soft repair enabled keeps the failing row redirected. A spare row is taken
-from the collar's own repair register, the elements are run again on the window once, and the
-slide or close then writes the row's data into the spare row. With no free spare row, or a fail
-in a spare row, the run raises the repair interrupt and goes on.
+Soft repair
+~~~~~~~~~~~
+
+With soft repair enabled for the window (``SOFT_REPAIR`` applies at each window boundary), a
+window whose compares failed is repaired before it slides or closes. Its failing rows (the rows
+of the failing compares' physical addresses) are still redirected, because the slide or close
+waits for the window's fence and compares. The rows are handled in ascending order. For each
+one the repair controller captures the chain, takes the lowest free row entry of that collar's
+own register, and updates that collar's register alone while the row is redirected. Fuse-loaded
+and earlier soft repairs therefore stay, because the collar's register is the only record of
+which spares are in use. Once every failing row has been handled, and if at least one spare was
+taken, the window's elements are run once more on the same eight words (the rerun). The slide or
+close that follows writes each repaired row's functional data from the shadow buffer into its
+spare row.
+
+A window has at most four rows, so it can take both spares. A failing row that an enabled entry
+already names (a fail in a spare row), a failing row with no free entry left, and any fail in the
+rerun each raise the repair interrupt and set the memory's soft-repair-exhausted bit in
+``MEM_STATUS``. Nothing already repaired changes, no spare is taken after a rerun, and the walk
+goes on with the next window. A memory that had any failing compare keeps the fail verdict, even
+when its rows were repaired and the rerun passed. ``MEM_STATUS`` shows whether a spare was taken
+(soft repaired) and whether one was missing or failed (exhausted) in the memory's last in-field
+run. Both bits of the in-field group's memories clear when the run starts. ``REPAIR_W0`` and
+``REPAIR_W1`` show the register after the repair.
+
+The repair changes a memory's mapping only for rows whose words are redirected, so every
+functional read of a repaired row returns the last functional write, and the functional wait
+bound holds through the capture, the chain rotation and the update. An in-field run with
+``ALG.select = 3`` runs the retention program's four elements on each window without their
+pauses, since a window's words cannot be held out of service for a retention delay.
 
 The window protocol was model-checked before the collar's window logic was written (``make
 model``, described in ``verification.rst``). Writing the models settled these rules, and the
@@ -773,8 +837,8 @@ reset.
      - ``FIFO_POP``
      - RO, pops
      - 0
-     - reading pops the oldest entry: [12:0] address, [16:13] element, [18:17] step, [23:20]
-       memory, [31] valid. An empty FIFO reads zero and pops nothing.
+     - reading pops the oldest entry: [12:0] address, [16:13] element, [18:17] step, [19]
+       retention pass, [23:20] memory, [31] valid. An empty FIFO reads zero and pops nothing.
    * - 0x040
      - ``FIFO_MASK_LO``
      - RO
@@ -808,12 +872,14 @@ reset.
      - 0
      - selected memory: [2:0] verdict, [6:4] state (0 service, 1 claimed, 2 offline, 3 window,
        4 repairing, 5 dirty), [9] fuse error, [10] signature matches ``MISR_EXP``, [11] analysed
-       in its last BIRA run, [12] repairable, [13] table overflow
+       in its last BIRA run, [12] repairable, [13] table overflow, [14] soft repaired in its last
+       in-field run, [15] soft repair exhausted in its last in-field run
    * - 0x104
      - ``FF_INFO``
      - RO
      - 0
-     - first-fail record: [12:0] address, [19:16] element, [21:20] step, [31] valid
+     - first-fail record: [12:0] address, [19:16] element, [21:20] step, [22] retention pass,
+       [31] valid
    * - 0x108, 0x10C
      - ``FF_EXP_LO``, ``FF_EXP_HI``
      - RO
@@ -875,7 +941,8 @@ set by events and cleared by writing one.
    * - fail
      - a production or in-field run ended with a fail verdict
    * - repair exhausted
-     - a free spare row was needed and none was left, or BIRA found a memory unrepairable
+     - a free spare row was needed and none was left, a soft-repaired window failed again, or
+       BIRA found a memory unrepairable
 
 JTAG
 ----

@@ -132,6 +132,7 @@
 #define OL_FIFO_ELEMENT_MASK   0xFu
 #define OL_FIFO_STEP_SHIFT     17
 #define OL_FIFO_STEP_MASK      0x3u
+#define OL_FIFO_RETENTION      (1u << 19)
 #define OL_FIFO_MEM_SHIFT      20
 #define OL_FIFO_MEM_MASK       0xFu
 #define OL_FIFO_VALID          (1u << 31)
@@ -165,6 +166,8 @@
 #define OL_MEMST_BIRA_DONE       (1u << 11)
 #define OL_MEMST_BIRA_REPAIRABLE (1u << 12)
 #define OL_MEMST_BIRA_OVERFLOW   (1u << 13)
+#define OL_MEMST_SOFT_REPAIRED   (1u << 14)
+#define OL_MEMST_SOFT_EXHAUSTED  (1u << 15)
 
 /* Memory states */
 #define OL_STATE_SERVICE    0u
@@ -181,6 +184,7 @@
 #define OL_FF_ELEMENT_MASK   0xFu
 #define OL_FF_STEP_SHIFT     20
 #define OL_FF_STEP_MASK      0x3u
+#define OL_FF_RETENTION      (1u << 22)
 #define OL_FF_VALID          (1u << 31)
 
 /* Microcode word */
