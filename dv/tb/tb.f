@@ -4,3 +4,9 @@ ol_tb_if.sv
 ol_mem_model.sv
 ol_fuse_model.sv
 tb.sv
+../formal/ol_collar_order_check.sv
+../formal/ol_resp_check.sv
+../formal/ol_diag_check.sv
+../formal/ol_collar_bind.sv
+../formal/ol_resp_bind.sv
+../formal/ol_diag_bind.sv

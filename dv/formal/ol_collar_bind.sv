@@ -1,0 +1,16 @@
+// Formal checkers of the collar, bound into every simulation that holds one
+
+bind ol_collar ol_collar_order_check #(
+    .MEM_INDEX(MEM_INDEX),
+    .GEOM     (GEOM)
+) u_order_check (
+    .queue_count_i(count_q),
+    .func_access_i(func_access),
+    .test_access_i(test_access),
+    .win_access_i (win_access),
+    .issue_i      (issue),
+    .restoring_i  (restoring),
+    .close_head_i (head_valid && head_flags_q.close),
+    .track_i      (1'b1),
+    .*
+);

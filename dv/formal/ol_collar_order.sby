@@ -1,0 +1,17 @@
+[options]
+mode prove
+timeout 600
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D OL_FORMAL_ORDER_ONLY --top ol_collar_order_formal ol_pkg.sv ol_collar_window.sv ol_collar.sv ol_collar_order_check.sv
+prep -top ol_collar_order_formal
+
+[files]
+rtl/ol_pkg.sv
+rtl/ol_assert.svh
+rtl/ol_collar_window.sv
+rtl/ol_collar.sv
+dv/formal/ol_collar_order_check.sv

@@ -1,0 +1,18 @@
+[options]
+mode cover
+depth 40
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top ol_collar_order_formal ol_pkg.sv ol_collar_window.sv ol_collar.sv ol_collar_order_check.sv
+prep -top ol_collar_order_formal
+
+[files]
+rtl/ol_pkg.sv
+rtl/ol_assert.svh
+rtl/ol_collar_window.sv
+rtl/ol_collar.sv
+dv/formal/ol_collar_order_check.sv

@@ -1,0 +1,10 @@
+// Formal checker of the comparator, bound into the top-level simulation
+
+bind ol_resp ol_resp_check #(
+    .MEM_INDEX(MEM_INDEX),
+    .GEOM     (GEOM)
+) u_formal_check (
+    .queue_count_i(count_q),
+    .track_i      (1'b1),
+    .*
+);
