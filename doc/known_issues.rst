@@ -70,24 +70,10 @@ Weaknesses
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - State
-   * - ``commit_last_element`` (both configurations, marked ``known`` in the test list)
-     - A budget commit during the last element of a batch leaves ``STATUS`` bit 8 (power
-       pending) clear when it is read right after the commit, although the shadow differs from
-       the active copy. The run itself executes exactly 10n operations and matches the model.
-       The cause is not yet found.
-
 Mutants not yet caught
 ----------------------
 
 Row 13 of the mutant table (the hold state entering the retention pass instead of the drain)
-names ``commit_last_element``, which fails on the unchanged design, so the row cannot be judged
-and ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and 20)
-were each killed in a run outside CI.
+names ``commit_last_element``, which now passes on the unchanged design. The row has not been run
+yet, so ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and
+20) were each killed in a run outside CI.

@@ -1169,7 +1169,7 @@ fixed.
      - 1, 16
      - A budget commit during the last element of a batch: the power group is pending until
        the run ends, the run executes exactly 10n operations and the verdict matches the model.
-     - failing: the power pending bit reads clear right after the commit (listed as known)
+     - passing
    * - ``misr_exp_strobes``
      - 1, 16
      - Byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI`` merge as the strobes select, and

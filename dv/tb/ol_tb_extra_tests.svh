@@ -104,7 +104,7 @@ task automatic test_commit_last_element();
   reg_write(ra("CMD"), CMD_COMMIT);
   reg_read(ra("STATUS"), status);
   tb_check(status & STATUS_RUN_ACTIVE, "run not active at the commit");
-  tb_check(status & STATUS_POWER_PENDING, "power group not pending after the commit");
+  tb_check((status & STATUS_POWER_PENDING) != 0, "power group not pending after the commit");
 
   wait_done(run_budget_cycles);
   scoreboards[0].expect_refused_reads = 1'b1;
