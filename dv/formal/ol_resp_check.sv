@@ -20,6 +20,7 @@ module ol_resp_check
     input cmp_t                        cmp_o,
     input logic       [MAX_DATA_W-1:0] misr_o,
     input logic                        misr_match_o,
+    input logic                        fence_o,
     input logic                        idle_o,
 
     // Occupancy of the comparator's own queue
@@ -117,24 +118,27 @@ module ol_resp_check
   logic taken_q;
   logic read_taken_q;
   logic raw_taken_q;
+  logic fence_taken_q;
   logic [DATA_W-1:0] data_taken_q;
   logic compared_q;
   logic [DATA_W-1:0] misr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q      <= 1'b0;
-      read_taken_q <= 1'b0;
-      raw_taken_q  <= 1'b0;
-      data_taken_q <= '0;
-      compared_q   <= 1'b0;
-      misr_q       <= '0;
+      taken_q       <= 1'b0;
+      read_taken_q  <= 1'b0;
+      raw_taken_q   <= 1'b0;
+      fence_taken_q <= 1'b0;
+      data_taken_q  <= '0;
+      compared_q    <= 1'b0;
+      misr_q        <= '0;
     end else begin
-      taken_q      <= beat;
-      read_taken_q <= beat && head_kind == BEAT_READ;
-      raw_taken_q  <= beat && head_kind == BEAT_RAW;
-      data_taken_q <= ret_i.data[DATA_W-1:0];
-      compared_q   <= read_taken_q && !resync_i;
+      taken_q       <= beat;
+      read_taken_q  <= beat && head_kind == BEAT_READ;
+      raw_taken_q   <= beat && head_kind == BEAT_RAW;
+      fence_taken_q <= beat && head_kind != BEAT_READ && head_kind != BEAT_RAW;
+      data_taken_q  <= ret_i.data[DATA_W-1:0];
+      compared_q    <= read_taken_q && !resync_i;
       if (run_start_i) begin
         misr_q <= '0;
       end else if (raw_taken_q && !resync_i) begin
@@ -228,6 +232,8 @@ module ol_resp_check
        cmp_o.expected == tracked_expected &&
        cmp_o.actual == MAX_DATA_W'(tracked_data_q) &&
        cmp_o.fail == (tracked_expected != MAX_DATA_W'(tracked_data_q))));
+  a_fence: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fence_o == (fence_taken_q && !resync_i));
   a_misr: assert property (@(posedge clk_i) disable iff (!rst_ni)
       misr_o == MAX_DATA_W'(misr_q));
   a_misr_match: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -268,6 +274,7 @@ module ol_resp_formal
   cmp_t                  cmp_o;
   logic [MAX_DATA_W-1:0] misr_o;
   logic                  misr_match_o;
+  logic                  fence_o;
   logic                  idle_o;
 
   // Reset in the first cycle
@@ -341,7 +348,9 @@ module ol_resp_formal
       (!u_check.read_taken_q || u_resp.beat_expect_q.kind == OP_READ) &&
       (!u_check.raw_taken_q || u_resp.beat_expect_q.kind == OP_READ_RAW) &&
       (!u_check.taken_q || u_check.read_taken_q || u_check.raw_taken_q ||
-       u_resp.beat_expect_q.kind == OP_FENCE));
+       u_resp.beat_expect_q.kind == OP_FENCE) &&
+      (u_check.fence_taken_q ==
+       (u_check.taken_q && !u_check.read_taken_q && !u_check.raw_taken_q)));
   l_picked: assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_check.picked_q ||
       !(u_check.tracking_q || u_check.tracked_taken_q || u_check.tracked_compared_q));
