@@ -122,6 +122,11 @@ and then for ``RET_DELAY`` more cycles. With the retention option the scheduler 
 retention pass on the same batch after the selected algorithm, without a new ``run_start_o``, so
 the records and the signature cover both passes. ``read_retire_o`` pulses for every compared read of the run.
 
+The engine sets the ``retention`` field of every op it issues from the retention program, whether
+that program runs as the retention option or is selected alone. The field rides in the
+expectation with the element and step, so ``cmp_t``, the first-fail record and the FIFO entry
+all carry it, and software reads it as ``FF_INFO`` bit 22 and ``FIFO_POP`` bit 19.
+
 Repair chain
 ------------
 

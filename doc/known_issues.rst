@@ -42,9 +42,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Retention fails report the retention program's element numbers (1 and 3)
-     - In ``FF_INFO`` and the fail FIFO they cannot be told apart from elements 1 and 3 of the
-       selected algorithm when a run has the retention option.
    * - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone
      - The register file keeps a copy of the repair it wrote, and the controller reset clears it,
        while the collars keep their repairs. The copy returns with the next chain operation.

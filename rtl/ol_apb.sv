@@ -526,6 +526,7 @@ module ol_apb
     fifo_word[MAX_ADDR_W-1:0] = fifo_head_i.addr;
     fifo_word[13+:ELEM_W] = fifo_head_i.element;
     fifo_word[17+:STEP_W] = fifo_head_i.step;
+    fifo_word[19] = fifo_head_i.retention;
     fifo_word[20+:MEM_IDX_W] = fifo_head_i.mem;
     fifo_word[31] = 1'b1;
     if (fifo_empty_i) begin

@@ -80,6 +80,7 @@ module ol_apb_view
     ff_info_o[MAX_ADDR_W-1:0] = first_fail.addr;
     ff_info_o[16+:ELEM_W] = first_fail.element;
     ff_info_o[20+:STEP_W] = first_fail.step;
+    ff_info_o[22] = first_fail.retention;
     ff_info_o[31] = first_fail.valid;
   end
 

@@ -598,7 +598,7 @@ module ol_collar
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{op_i.element, op_i.step, chain_i.data};
+  assign unused_inputs = ^{op_i.element, op_i.step, op_i.retention, chain_i.data};
 
   // Ownership
   `OL_ASSERT(a_port_exclusive, !(func_access && (test_access || win_access)), clk_i, rst_ni)

@@ -63,6 +63,7 @@ module ol_diag
           record_q.valid <= 1'b1;
           record_q.element <= cmp_i[mem].element;
           record_q.step <= cmp_i[mem].step;
+          record_q.retention <= cmp_i[mem].retention;
           record_q.addr <= cmp_i[mem].addr;
           record_q.expected <= cmp_i[mem].expected;
           record_q.actual <= cmp_i[mem].actual;
@@ -117,6 +118,7 @@ module ol_diag
         push_entry.addr |= cmp_i[mem].addr;
         push_entry.element |= cmp_i[mem].element;
         push_entry.step |= cmp_i[mem].step;
+        push_entry.retention |= cmp_i[mem].retention;
         push_entry.mask |= cmp_i[mem].expected ^ cmp_i[mem].actual;
       end
     end

@@ -346,6 +346,7 @@ module ol_march
       op_d.polarity = uop.polarity;
       op_d.element = elem_q;
       op_d.step = slot_q;
+      op_d.retention = run_q.alg == ALG_RETENTION;
       op_d.mask = run_q.mask;
     end else if (inj_issue) begin
       op_d = inj_op_i;

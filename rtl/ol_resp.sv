@@ -47,6 +47,7 @@ module ol_resp
     logic polarity;
     logic [ELEM_W-1:0] element;
     logic [STEP_W-1:0] step;
+    logic retention;
   } expect_t;
 
   // Push at issue
@@ -74,6 +75,7 @@ module ol_resp
     push_entry.polarity = op_i.polarity;
     push_entry.element = op_i.element;
     push_entry.step = op_i.step;
+    push_entry.retention = op_i.retention;
   end
 
   // Expectation queue
@@ -174,6 +176,7 @@ module ol_resp
         cmp_q.addr <= phys_addr;
         cmp_q.element <= beat_expect_q.element;
         cmp_q.step <= beat_expect_q.step;
+        cmp_q.retention <= beat_expect_q.retention;
         cmp_q.expected <= expected;
         cmp_q.actual <= actual;
       end

@@ -45,11 +45,12 @@ module ol_diag_check
       valid[mem]   = cmp_i[mem].valid;
       failing[mem] = cmp_i[mem].valid && cmp_i[mem].fail;
       if (failing[mem]) begin
-        entry.mem     = MEM_IDX_W'(mem);
-        entry.addr    = cmp_i[mem].addr;
-        entry.element = cmp_i[mem].element;
-        entry.step    = cmp_i[mem].step;
-        entry.mask    = cmp_i[mem].expected ^ cmp_i[mem].actual;
+        entry.mem       = MEM_IDX_W'(mem);
+        entry.addr      = cmp_i[mem].addr;
+        entry.element   = cmp_i[mem].element;
+        entry.step      = cmp_i[mem].step;
+        entry.retention = cmp_i[mem].retention;
+        entry.mask      = cmp_i[mem].expected ^ cmp_i[mem].actual;
       end
     end
   end
@@ -133,6 +134,8 @@ module ol_diag_check
   c_full: cover property (@(posedge clk_i) disable iff (!rst_ni) count_q == DEPTH);
   c_late_pop: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tracking_q && ahead_q == '0 && pop && tracked_q.mem == 4'd1 && wr_ptr_q < rd_ptr_q);
+  c_retention_head: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tracking_q && ahead_q == '0 && tracked_q.retention && count_q > 1);
   c_push_pop_nearly_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
       push && pop && count_q == DEPTH - 1'b1);
 

@@ -156,6 +156,7 @@ module ol_resp_check
     logic polarity;
     logic [ELEM_W-1:0] element;
     logic [STEP_W-1:0] step;
+    logic retention;
   } tracked_t;
 
   logic picked_q;
@@ -195,7 +196,8 @@ module ol_resp_check
             background: op_i.background,
             polarity: op_i.polarity,
             element: op_i.element,
-            step: op_i.step
+            step: op_i.step,
+            retention: op_i.retention
         };
         ahead_q <= pending_q - COUNT_W'(beat);
       end else if (tracking_q && beat) begin
@@ -229,6 +231,7 @@ module ol_resp_check
       !tracked_compared_q ||
       (cmp_o.valid && cmp_o.addr == tracked_addr &&
        cmp_o.element == tracked_q.element && cmp_o.step == tracked_q.step &&
+       cmp_o.retention == tracked_q.retention &&
        cmp_o.expected == tracked_expected &&
        cmp_o.actual == MAX_DATA_W'(tracked_data_q) &&
        cmp_o.fail == (tracked_expected != MAX_DATA_W'(tracked_data_q))));
@@ -325,7 +328,8 @@ module ol_resp_formal
       u_resp.queue_q[tracked_slot].background == u_check.tracked_q.background &&
       u_resp.queue_q[tracked_slot].polarity == u_check.tracked_q.polarity &&
       u_resp.queue_q[tracked_slot].element == u_check.tracked_q.element &&
-      u_resp.queue_q[tracked_slot].step == u_check.tracked_q.step;
+      u_resp.queue_q[tracked_slot].step == u_check.tracked_q.step &&
+      u_resp.queue_q[tracked_slot].retention == u_check.tracked_q.retention;
 
   assign tracked_in_beat =
       u_resp.beat_expect_q.kind == op_kind(u_check.tracked_q.kind) &&
@@ -335,6 +339,7 @@ module ol_resp_formal
       u_resp.beat_expect_q.polarity == u_check.tracked_q.polarity &&
       u_resp.beat_expect_q.element == u_check.tracked_q.element &&
       u_resp.beat_expect_q.step == u_check.tracked_q.step &&
+      u_resp.beat_expect_q.retention == u_check.tracked_q.retention &&
       u_resp.beat_data_q == u_check.tracked_data_q;
 
   l_pending: assert property (@(posedge clk_i) disable iff (!rst_ni)

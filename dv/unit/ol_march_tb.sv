@@ -188,6 +188,7 @@ module ol_march_tb;
             exp.polarity = word.ops[slot].polarity;
             exp.element = ELEM_W'(e);
             exp.step = STEP_W'(slot);
+            exp.retention = params.alg == ALG_RETENTION;
             exp.mask = plan[e];
             ops.push_back(exp);
           end
