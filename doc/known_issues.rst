@@ -66,11 +66,3 @@ Weaknesses
    * - Full Verilator build of the testbench
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
-
-Mutants not yet caught
-----------------------
-
-Row 13 of the mutant table (the hold state entering the retention pass instead of the drain)
-names ``commit_last_element``, which now passes on the unchanged design. The row has not been run
-yet, so ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and
-20) were each killed in a run outside CI.

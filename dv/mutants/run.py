@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Apply each enabled mutant to a copy of the RTL and run its test.
 
-A mutant is killed when its test fails, the testbench watchdog and the
-runner's timeout included. One that does not build, or whose line has
-changed, is reported and not counted. The run fails if a row survives
-without a waiver, if a row cannot be run, or if more than two rows are waived.
+A mutant is killed when its test fails, the testbench watchdog included. A
+wall-clock time-out is no kill. The run fails if a row survives without a
+waiver, if a row cannot be run (its line is gone, it does not build or its run
+timed out), or if more than two rows are waived. A row that cannot be run must
+leave the table.
 The test runner's command line follows `--`.
 """
 
@@ -81,8 +82,16 @@ def judge(row, args, runner):
     rtl_list = mutate(row, args.rtl, args.out)
     if rtl_list is None:
         return "line gone"
-    code = run_test(runner, rtl_list, row["test"], os.path.join(work, "test"),
-                    os.path.join(work, "test.log"))
+    log_path = os.path.join(work, "test.log")
+    code = run_test(runner, rtl_list, row["test"], os.path.join(work, "test"), log_path)
+    if code == 1:
+        # Only a failure that the test itself reports is a kill, not the runner's time-out.
+        with open(log_path, errors="replace") as log:
+            lines = log.read().splitlines()
+        failed = lines[lines.index("failed runs:") + 1:] if "failed runs:" in lines else []
+        failed = [line for line in failed if line.startswith("  ")]
+        if failed and all("timed out after" in line for line in failed):
+            return "timed out"
     return {0: "survived", 1: "killed", 3: "no build"}.get(code, f"runner error {code}")
 
 
@@ -146,13 +155,13 @@ def main():
         note = ""
         if outcome == "survived" and row["status"].startswith("waived"):
             outcome, note = "waived", " (" + row["status"].split(None, 1)[1] + ")"
-        elif outcome == "survived" or outcome.startswith("runner error"):
+        elif outcome != "killed":
             failures += 1
         counts[outcome] = counts.get(outcome, 0) + 1
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<16} {outcome}{note}")
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     if counts.get("no build") or counts.get("line gone"):
-        print("rows that do not build or whose line is gone leave the table")
+        print("mutants: rows that do not build or whose line is gone must leave the table")
     return 1 if failures else 0
 
 
