@@ -23,6 +23,11 @@ MODEL_TIMEOUT = 300
 FORMAL_JOBS = $(wildcard dv/formal/*.sby)
 MUTANT_TABLE = dv/mutants/mutants.tsv
 MUTANT_UNITS = dv/mutants/units_enabled
+COVERAGE_LIST = dv/coverage/coverage.list
+COVERAGE_CONFIG = dv/coverage/ol_coverage.vlt
+COVERAGE_EXCLUSIONS = dv/coverage/exclusions.tsv
+COVERAGE_TARGET = 90
+COVERAGE_TIMEOUT = 600
 
 # synthesis at the slow corner, with the PDK from the environment
 PDK_STDCELL = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -32,9 +37,11 @@ RESETS = rst_ni mem_rst_ni trst_ni
 
 # open tools
 VERILATOR = verilator
+VERILATOR_COVERAGE = verilator_coverage
 SLANG = slang
 PYTHON = python3
 SBY = sby
+YOSYS = yosys
 
 BUILD = build
 SYNTH_OUT = $(BUILD)/synth
@@ -50,21 +57,23 @@ LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
-.PHONY: help ci lint test model-selftest elab mutants model formal synth check-tools tool-versions
+.PHONY: help ci lint test model-selftest elab coverage mutants model formal synth check-tools
+.PHONY: tool-versions
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
-	@echo "make ci        lint, test, elab and mutants, as CI runs them"
+	@echo "make ci        lint, test, elab, coverage, formal and mutants, as CI runs them"
 	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS)"
 	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
 	@echo "make mutants   the enabled rows of $(MUTANT_TABLE)"
 	@echo "make model     the Murphi models in dv/murphi"
 	@echo "make formal    the proofs in dv/formal, logs in $(BUILD)/formal"
 	@echo "make synth     synthesis of the 16-memory build at 64 MHz, reports in $(SYNTH_OUT)"
 	@echo "make check-tools, make tool-versions"
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 # lint
 lint: $(LINT_RUNS)
@@ -91,6 +100,21 @@ elab: $(ELAB_RUNS)
 $(ELAB_RUNS): elab-%:
 	@echo "elab NUM_MEMS=$*"
 	$(SYNTH_LINT) -G NUM_MEMS=$*
+
+# coverage
+# One Verilator build per configuration serves every test of the list. Lower C++ optimisation
+# and tasks kept out of line bring the top-level build from about twenty minutes to a few.
+COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique -O1 \
+  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	$(PYTHON) dv/coverage/run.py --rtl $(RTL_F) --tb $(TB_F) --units $(UNIT_DIR) --model $(MODEL_C) \
+	  --config-file $(COVERAGE_CONFIG) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --known-issues doc/known_issues.rst --target $(COVERAGE_TARGET) --jobs $(JOBS) \
+	  --timeout $(COVERAGE_TIMEOUT) --verilator $(VERILATOR) --flags "$(COVERAGE_FLAGS)" \
+	  --out $(BUILD)/coverage $(COVERAGE_LIST)
 
 # mutants
 mutants:
@@ -134,7 +158,8 @@ synth:
 # tools that make ci needs
 check-tools:
 	@missing=; \
-	for tool in $(VERILATOR) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(PYTHON) shuf cc; do \
+	for tool in $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(SBY) $(YOSYS) \
+	  yosys-abc yices-smt2 $(PYTHON) shuf cc c++; do \
 	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
 	done; \
 	if [ -n "$$missing" ]; then echo "missing on PATH:$$missing"; exit 1; fi

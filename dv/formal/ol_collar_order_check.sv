@@ -331,4 +331,30 @@ module ol_collar_order_formal
   m_finish_idle: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !ctrl_i.finish || pending == '0);
 
+
+  // Induction invariants that tie the checker to the collar's queue
+  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
+  localparam logic [MAX_ADDR_W-1:0] ADDR_MASK = {MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - GEOM.addr_bits);
+
+  logic [PTR_W-1:0] tracked_slot;
+  logic tracked_indexed;
+
+  assign tracked_slot = u_collar.rd_ptr_q + PTR_W'(u_check.ahead_q);
+  assign tracked_indexed = u_check.kind_q inside {OP_WRITE, OP_READ, OP_READ_RAW};
+
+  l_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.count_q == pending && pending <= COUNT_W'(QUEUE_DEPTH) &&
+      PTR_W'(u_collar.wr_ptr_q - u_collar.rd_ptr_q) == PTR_W'(pending));
+  l_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_collar.window_open || u_collar.u_window.restoring_q) || u_collar.mode_q == CM_SERVICE);
+  l_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.head_q == u_collar.queue_q[u_collar.rd_ptr_q]);
+  l_tracked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_check.tracking_q || (u_check.ahead_q < pending &&
+                              u_collar.queue_q[tracked_slot].kind == u_check.kind_q &&
+                              u_collar.queue_q[tracked_slot].in_range == u_check.in_range_q &&
+                              (!tracked_indexed ||
+                               (u_collar.queue_q[tracked_slot].addr & ADDR_MASK) ==
+                               u_check.addr_q)));
+
 endmodule

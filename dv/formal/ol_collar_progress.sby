@@ -1,10 +1,9 @@
 [options]
-mode bmc
-depth 40
+mode prove
 timeout 600
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D OL_FORMAL_PROGRESS_ONLY --top ol_collar_order_formal ol_pkg.sv ol_collar_window.sv ol_collar.sv ol_collar_order_check.sv

@@ -1,0 +1,302 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of rtl/ from Verilator runs of the test list.
+
+Each configuration of the list (a NUM_MEMS of the top-level testbench or a unit
+testbench) is built once and every test runs on that build with +test= and
++seed=. The runs' coverage files are merged by verilator_coverage, and the
+merged file is read for the figures. Lines named in the exclusion file leave
+the counts. A figure under the target must be named in the known-issues list.
+"""
+
+import argparse
+import collections
+import concurrent.futures as futures
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+PASS_LINE = re.compile(r"^TEST PASSED")
+FAIL_LINE = re.compile(r"^(TEST FAILED|%?Error|ERROR)")
+
+
+def parse_list(path):
+    runs, errors = [], []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) < 3 or not words[2].isdigit() or (words[3:] and words[3] != "known"):
+                errors.append(f"{path}:{number}: expected NAME CONFIG SEED [known REASON]")
+                continue
+            runs.append({"test": words[0], "config": words[1], "seed": words[2],
+                         "known": len(words) > 3})
+    return runs, errors
+
+
+def parse_exclusions(path):
+    # FILE <tab> LINE TEXT <tab> REASON, one a line
+    exclusions, errors = collections.defaultdict(set), []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != 3 or not fields[2].strip():
+                errors.append(f"{path}:{number}: expected FILE, LINE TEXT and REASON, tab-separated")
+                continue
+            exclusions[fields[0]].add(fields[1].strip())
+    return exclusions, errors
+
+
+def execute(command, log_path, cwd, timeout):
+    # Each command gets its own process group, so a time-out also ends its children.
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except OSError as error:
+            return f"could not start: {error}", time.monotonic() - start
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return f"timed out after {timeout} s", time.monotonic() - start
+    if code != 0:
+        return f"exit code {code}", time.monotonic() - start
+    return None, time.monotonic() - start
+
+
+def build(config, args, build_jobs):
+    work = os.path.join(args.out, f"c{config}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    if config.isdigit():
+        top, sources, params = "tb", ["-F", args.tb], [f"-GNUM_MEMS={config}"]
+    else:
+        top, sources, params = config, ["-F", os.path.join(args.units, config + ".f")], []
+    command = [args.verilator] + shlex.split(args.flags) + [
+        "--top-module", top, "--Mdir", work, "-o", "sim", "-j", str(build_jobs),
+        args.config_file, "-F", args.rtl] + sources + [args.model] + params
+    problem, seconds = execute(command, os.path.join(args.out, f"build.c{config}.log"), None,
+                               args.build_timeout)
+    return config, problem, seconds
+
+
+def simulate(run, args):
+    work = os.path.join(args.out, f"c{run['config']}", f"{run['test']}.s{run['seed']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    log_path = os.path.join(work, "run.log")
+    # The seed also fills every register and memory at time zero.
+    command = [os.path.abspath(os.path.join(args.out, f"c{run['config']}", "sim")),
+               f"+test={run['test']}", f"+seed={run['seed']}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{run['seed']}"]
+    problem, seconds = execute(command, log_path, work, args.timeout)
+    if problem is None:
+        with open(log_path, errors="replace") as log:
+            lines = log.read().splitlines()[1:]
+        if any(FAIL_LINE.match(line) for line in lines):
+            problem = next(line for line in lines if FAIL_LINE.match(line)).strip()
+        elif not any(PASS_LINE.match(line) for line in lines):
+            problem = "no TEST PASSED line"
+        elif not os.path.isfile(os.path.join(work, "coverage.dat")):
+            problem = "no coverage.dat"
+    run.update(problem=problem, seconds=seconds, data=os.path.join(work, "coverage.dat"),
+               log=log_path)
+    return run
+
+
+def read_points(path):
+    # Each point is a line C '<key>\x02<value>\x01...' COUNT.
+    points = []
+    with open(path, errors="replace") as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)\s*", text)
+            if not match:
+                raise ValueError(f"{path}: unparsed line {text[:80]!r}")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def line_numbers(spec):
+    numbers = set()
+    for part in spec.split(","):
+        if "-" in part:
+            low, high = part.split("-")
+            numbers.update(range(int(low), int(high) + 1))
+        elif part:
+            numbers.add(int(part))
+    return numbers
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("list")
+    parser.add_argument("--rtl", required=True, help="RTL file list")
+    parser.add_argument("--tb", required=True, help="file list of the top-level testbench")
+    parser.add_argument("--units", required=True, help="folder of the unit testbenches' lists")
+    parser.add_argument("--model", required=True, help="C reference model")
+    parser.add_argument("--config-file", required=True, help="Verilator configuration file")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known-issues", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--flags", default="", help="Verilator build options")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per run")
+    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
+    args = parser.parse_args()
+
+    for tool in (args.verilator, "verilator_coverage"):
+        if shutil.which(tool) is None:
+            print(f"coverage: {tool} is not on PATH")
+            return 1
+    runs, errors = parse_list(args.list)
+    exclusions, more = parse_exclusions(args.exclusions)
+    errors += more
+    if errors or not runs:
+        print("\n".join(errors) or f"coverage: no runs in {args.list}")
+        return 1
+    os.makedirs(args.out, exist_ok=True)
+    rtl_root = os.path.dirname(os.path.abspath(args.rtl))
+    started = time.monotonic()
+
+    # builds
+    configs = sorted({run["config"] for run in runs})
+    build_jobs = max(1, args.jobs // len(configs))
+    broken = set()
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for config, problem, seconds in pool.map(lambda c: build(c, args, build_jobs), configs):
+            print(f"build {config}: {problem or 'done'} ({seconds:.0f} s)", flush=True)
+            if problem:
+                broken.add(config)
+    if broken:
+        print(f"coverage: build failed for {' '.join(sorted(broken))}, see {args.out}/build.c*.log")
+        return 1
+
+    # runs
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        done = list(pool.map(lambda run: simulate(run, args), runs))
+    failed = []
+    for run in done:
+        verdict = "PASS" if run["problem"] is None else ("KNOWN" if run["known"] else "FAIL")
+        print(f"{verdict} {run['test']} {run['config']} seed={run['seed']} ({run['seconds']:.0f} s)"
+              + (f": {run['problem']}" if run["problem"] else ""))
+        if run["problem"] and not run["known"]:
+            failed.append(run)
+    data = [run["data"] for run in done if os.path.isfile(run["data"])]
+
+    # merge
+    merged = os.path.join(args.out, "merged.dat")
+    problem, _ = execute(["verilator_coverage", "--write", merged] + data,
+                         os.path.join(args.out, "merge.log"), None, args.timeout)
+    if problem:
+        print(f"coverage: verilator_coverage failed ({problem}), see {args.out}/merge.log")
+        return 1
+    execute(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"), merged],
+            os.path.join(args.out, "annotate.log"), None, args.timeout)
+    try:
+        points = read_points(merged)
+    except ValueError as error:
+        print(f"coverage: {error}")
+        return 1
+
+    # figures of rtl/ only, instances folded together
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(dict)
+    covers = collections.defaultdict(int)
+    for fields, count in points:
+        path = os.path.abspath(fields.get("f", ""))
+        if os.path.dirname(path) != rtl_root:
+            if fields.get("t") == "user":
+                covers[(os.path.relpath(path), fields.get("o", "?"))] += count
+            continue
+        name = os.path.relpath(path)
+        with open(path) as handle:
+            text = handle.read().splitlines()
+        skipped = exclusions.get(name, set())
+        kind = fields.get("t")
+        if kind == "line":
+            for number in line_numbers(fields.get("S", fields.get("l", ""))):
+                if number <= len(text) and text[number - 1].strip() not in skipped:
+                    lines[name][number] = lines[name].get(number, 0) + count
+        elif kind == "branch":
+            number = int(fields["l"])
+            if text[number - 1].strip() not in skipped:
+                key = (number, fields.get("n"), fields.get("o"))
+                branches[name][key] = branches[name].get(key, 0) + count
+        elif kind == "user":
+            covers[(name, fields.get("o", "?"))] += count
+        else:
+            print(f"coverage: point of unknown type {kind!r} in {name}")
+            return 1
+    if not lines:
+        print("coverage: no line of rtl/ in the merged data")
+        return 1
+
+    with open(args.known_issues) as handle:
+        known_text = handle.read()
+    report = [f"{'file':<28} {'lines':>15} {'branches':>15}"]
+    shortfalls = []
+
+    def figure(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    def row(name, line_hit, line_total, branch_hit, branch_total):
+        line_pct, branch_pct = figure(line_hit, line_total), figure(branch_hit, branch_total)
+        report.append(f"{name:<28} {line_hit:>5}/{line_total:<5} {line_pct:5.1f}% "
+                      f"{branch_hit:>5}/{branch_total:<5} {branch_pct:5.1f}%")
+        if min(line_pct, branch_pct) < args.target:
+            shortfalls.append(name)
+
+    totals = [0, 0, 0, 0]
+    for name in sorted(set(lines) | set(branches)):
+        counts = [sum(1 for c in lines[name].values() if c), len(lines[name]),
+                  sum(1 for c in branches[name].values() if c), len(branches[name])]
+        totals = [a + b for a, b in zip(totals, counts)]
+        row(name, *counts)
+    row("total", *totals)
+    print("\n".join(report))
+
+    report_path = os.path.join(args.out, "report.txt")
+    with open(report_path, "w") as handle:
+        handle.write("\n".join(report) + "\n\ncover points\n")
+        for (where, name), count in sorted(covers.items()):
+            handle.write(f"{where:<36} {name:<28} {'hit' if count else 'MISSED'} {count}\n")
+    print("\ncover points")
+    for (where, name), count in sorted(covers.items()):
+        print(f"{where:<36} {name:<28} {'hit' if count else 'MISSED'} {count}")
+    print(f"{sum(1 for c in covers.values() if c)} of {len(covers)} cover points hit")
+
+    status = 0
+    unlisted = [name for name in shortfalls
+                if (f"``{name}``" if name != "total" else "coverage total") not in known_text]
+    if shortfalls:
+        print(f"\nunder {args.target:.0f}%: {' '.join(shortfalls)}")
+    if unlisted:
+        print(f"coverage: not listed in {args.known_issues}: {' '.join(unlisted)}")
+        status = 1
+    if failed:
+        print(f"coverage: {len(failed)} runs failed: " +
+              " ".join(f"{run['test']}/{run['config']}/{run['seed']}" for run in failed))
+        status = 1
+    print(f"coverage: {len(done)} runs, {time.monotonic() - started:.0f} s, report in {report_path}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
