@@ -634,7 +634,7 @@ proof harness in ``dv/formal/<unit>_check.sv`` and a job file ``dv/formal/<unit>
 formal`` runs every job file in that folder from the repository root, which the paths in the job
 files assume. It keeps one work folder and log per job in ``build/formal``, prints one line per
 job and fails unless every job ends in PASS. An error, a time-out or an undecided proof is a
-failure. The target is not part of ``make ci``.
+failure. ``make ci`` runs it.
 
 Checkers and harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -653,6 +653,14 @@ to the top-level testbench as follows.
 
    bind ol_resp ol_resp_check #(.MEM_INDEX(MEM_INDEX), .GEOM(GEOM)) u_formal_check (
        .queue_count_i(count_q), .track_i(1'b1), .*);
+
+The collar, comparator and fail FIFO checkers are bound into every simulation that holds
+their unit by ``dv/formal/ol_collar_bind.sv``, ``ol_resp_bind.sv`` and ``ol_diag_bind.sv``,
+which the file lists of the top-level and collar testbenches name. Every test therefore runs
+their properties, on the simulator and in the coverage build. In simulation ``track_i`` is tied
+high, so the collar checker follows each op in turn and the other two follow the first entry of
+a run. The engine and stage checkers are not bound, because their models are sized for the
+proof (indices 0 to 3, two stages each way).
 
 Properties about one op or entry among many follow a single one, picked by a free input
 (``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
@@ -694,6 +702,16 @@ and the invariant must follow it.
    * - ``ol_rst_ctrl``
      - both reset inputs change at any time, and the clock is free
      - Both inputs low at the start.
+   * - ``ol_collar`` with in-field windows (``ol_collar_order_check.sv``)
+     - 16 words of 2 bits, 1 column bit
+     - The controller sends ops as it would: one of the seven kinds, no more than
+       ``QUEUE_DEPTH`` without a credit, none in a cycle of claim, finish or ``release_svc``
+       and none after a flush until the collar is test-idle. In service an open is aligned and
+       in range while no window is open, a slide keeps the window in range, a close follows an
+       open, and indexed ops and fences go only to an open window, indexed ops only to its
+       eight words. In claimed mode only indexed ops and fences are sent. A claim comes only
+       while the collar is test-idle with nothing queued, and a finish only with nothing
+       queued. ``ctrl_reset_i``, ``resync`` and the functional port are free.
 
 The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
 a last bit still run to element 15.
@@ -812,12 +830,58 @@ by side and took under a minute.
      - pass
      - 1 s
      - The latencies in edges. Metastability.
+   * - With in-field windows, the macro port has one user in every cycle and mode. A
+       functional access carries the request's own fields, test ops take the port only in
+       service or once owned, and window saves and restores only in service
+       (``a_port_*`` of ``ol_collar_order_check``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     - 30 s, one job for these three rows
+     - Data of functional accesses served from the shadow buffer
+   * - Ops reach the macro in queue order. At its credit every op accesses the macro exactly
+       when it is an in-range read or write, at its own mapped address, in its direction and
+       with a full mask (``a_order_access``, ``a_order_addr``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     -
+     - Test data values
+   * - One credit per queued op and never more, the queue count equals the ops not yet
+       credited, and the queue is empty whenever the collar is test-idle
+       (``a_credit_queued``, ``a_queue_count``, ``a_idle_empty``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     -
+     - Register stages
+   * - A restore, from a close at the queue head or the collar's own after a flush, goes at
+       most 3 cycles without a write whatever the functional side requests, and writes its
+       last word within 31 cycles of its start (``a_restore_*``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     - 31 s
+     - Slides, whose restores share the bound but are not counted
    * - Every cover statement of a checker is reached (``*_cover.sby``)
-     - all six
+     - all seven
      - cover (depth 20 to 30)
      - pass
      - 1 to 12 s
      -
+
+Together these cover what random simulation reaches least easily. In-order delivery through
+the collar queue is ``a_order_*`` of the window harness, and the engine's own order is
+``a_order_*`` of ``ol_march``. Exclusive ownership of the macro port is ``a_port_*`` of both
+collar jobs. Nothing is lost or duplicated in the credits (``a_credit_*`` of ``ol_march`` and of
+the collar jobs, ``a_staged_credit``), in the expectation queue (``a_queue_count``,
+``a_compare_count`` and ``a_tracked_compare`` of ``ol_resp``) or in the fail FIFO (``a_order``,
+``a_count`` and ``a_retire`` of ``ol_diag``). Progress of a window's restore under a functional
+request in every cycle is ``a_restore_*``. The restore bound follows from three properties that
+the induction proves together: no more than 3 cycles pass between restore writes, the cycles
+of a restore are at most 4 per word written plus the current stall, and the words written plus
+the words still live never exceed 8. The last word is therefore written at most 31 cycles after
+the restore starts.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler

@@ -8,9 +8,9 @@ bind ol_collar ol_collar_order_check #(
     .func_access_i(func_access),
     .test_access_i(test_access),
     .win_access_i (win_access),
-    .issue_i      (issue),
     .restoring_i  (restoring),
     .close_head_i (head_valid && head_flags_q.close),
+    .live_count_i ((WIN_IDX_W + 1)'($countones(u_window.live))),
     .track_i      (1'b1),
     .*
 );

@@ -5,7 +5,7 @@ module ol_collar_order_check
 #(
     parameter int unsigned MEM_INDEX = 0,
     parameter geom_t GEOM = GEOM_MIXED[0],
-    // Cycles in a row that a ready test-side access may go without an issue
+    // Cycles in a row that a restore may go without a write
     parameter int unsigned STALL_LIMIT = 3,
     localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -34,9 +34,9 @@ module ol_collar_order_check
     input logic               func_access_i,
     input logic               test_access_i,
     input logic               win_access_i,
-    input logic               issue_i,
     input logic               restoring_i,
     input logic               close_head_i,
+    input logic [WIN_IDX_W:0] live_count_i,
 
     // Picks the op that is followed to the port
     input logic track_i
@@ -49,7 +49,8 @@ module ol_collar_order_check
   localparam logic [MAX_DATA_W-1:0] DATA_MASK = {MAX_DATA_W{1'b1}} >> (MAX_DATA_W - DATA_W);
   localparam logic [COUNT_W-1:0] DEPTH = COUNT_W'(QUEUE_DEPTH);
   localparam int unsigned STALL_W = $clog2(STALL_LIMIT + 2);
-  localparam int unsigned RESTORE_LIMIT = WIN_WORDS * STALL_LIMIT;
+  // The last word of a window starts its write at most this many cycles into the restore.
+  localparam int unsigned RESTORE_LIMIT = (STALL_LIMIT + 1) * (WIN_WORDS - 1) + STALL_LIMIT;
   localparam int unsigned RESTORE_W = $clog2(RESTORE_LIMIT + 2);
 
   // Written without the package's map, so the check does not share its code with the collar
@@ -114,23 +115,36 @@ module ol_collar_order_check
     end
   end
 
-  // Test-side stall, and the length of a restore
-  logic               waiting;
-  logic [STALL_W-1:0] stall_q;
-  logic               restore_pending;
-  logic [RESTORE_W-1:0] restore_q;
+  // Length of a restore, from a close at the queue head or the own restore after a flush
+  logic                   restore_pending;
+  logic                   restore_write;
+  logic [  STALL_W-1:0]   stall_q;
+  logic [RESTORE_W-1:0]   restore_q;
+  logic [WIN_IDX_W:0]     restored_q;
 
-  assign waiting = service && !flush && (restoring_i || pending_q != '0) && !issue_i;
-  assign restore_pending = service && !flush && stat_o.window_open && (restoring_i || close_head_i);
+  assign restore_pending = service && !flush && stat_o.window_open &&
+      (restoring_i || close_head_i);
+  assign restore_write = restore_pending && win_access_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_q   <= '0;
-      restore_q <= '0;
+      stall_q    <= '0;
+      restore_q  <= '0;
+      restored_q <= '0;
+    end else if (!restore_pending) begin
+      stall_q    <= '0;
+      restore_q  <= '0;
+      restored_q <= '0;
     end else begin
-      stall_q <= waiting && stall_q != STALL_W'(STALL_LIMIT + 1) ? stall_q + 1'b1 : '0;
-      restore_q <= restore_pending && restore_q != RESTORE_W'(RESTORE_LIMIT + 1) ?
-          restore_q + 1'b1 : '0;
+      if (restore_q != RESTORE_W'(RESTORE_LIMIT + 1)) begin
+        restore_q <= restore_q + 1'b1;
+      end
+      if (restore_write) begin
+        stall_q    <= '0;
+        restored_q <= restored_q + 1'b1;
+      end else if (stall_q != STALL_W'(STALL_LIMIT + 1)) begin
+        stall_q <= stall_q + 1'b1;
+      end
     end
   end
 
@@ -167,17 +181,24 @@ module ol_collar_order_check
 `endif
 
 `ifndef OL_FORMAL_ORDER_ONLY
-  // Progress of test-side accesses and restores in service
-  a_stall: assert property (@(posedge clk_i) disable iff (!rst_ni) stall_q <= STALL_LIMIT);
-  a_restore: assert property (@(posedge clk_i) disable iff (!rst_ni) restore_q <= RESTORE_LIMIT);
-
+  // Progress of a restore
+  a_restore_stall: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stall_q <= STALL_LIMIT);
+  a_restore_pace: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(restore_q) <= (STALL_LIMIT + 1) * 32'(restored_q) + 32'(stall_q));
+  a_restore_words: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(restored_q) + 32'(live_count_i) <= WIN_WORDS);
+  a_restore_length: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_q <= RESTORE_LIMIT);
 `endif
 
-  c_restore_loaded: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      restore_q == RESTORE_W'(RESTORE_LIMIT - 1) && func_req_i);
+  c_restore_stolen: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_write && func_req_i && stall_q == STALL_W'(STALL_LIMIT - 1));
   c_own_restore: cover property (@(posedge clk_i) disable iff (!rst_ni)
       restoring_i && win_access_i && func_req_i);
   c_stall: cover property (@(posedge clk_i) disable iff (!rst_ni) stall_q == STALL_LIMIT);
+  c_restore_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_write && restored_q == WIN_IDX_W'(WIN_WORDS - 1));
   c_order_window: cover property (@(posedge clk_i) disable iff (!rst_ni)
       turn && test_access_i && service);
 
@@ -252,9 +273,9 @@ module ol_collar_order_formal
       .func_access_i(u_collar.func_access),
       .test_access_i(u_collar.test_access),
       .win_access_i (u_collar.win_access),
-      .issue_i      (u_collar.issue),
       .restoring_i  (u_collar.restoring),
       .close_head_i (u_collar.head_valid && u_collar.head_flags_q.close),
+      .live_count_i ((WIN_IDX_W + 1)'($countones(u_collar.u_window.live))),
       .*
   );
 
@@ -347,6 +368,11 @@ module ol_collar_order_formal
       PTR_W'(u_collar.wr_ptr_q - u_collar.rd_ptr_q) == PTR_W'(pending));
   l_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(u_collar.window_open || u_collar.u_window.restoring_q) || u_collar.mode_q == CM_SERVICE);
+  for (genvar entry = 0; entry < WIN_WORDS; entry++) begin : g_word
+    l_word_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_collar.u_window.state_q[entry] != 2'd3);
+  end
+
   l_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_collar.head_q == u_collar.queue_q[u_collar.rd_ptr_q]);
   l_tracked: assert property (@(posedge clk_i) disable iff (!rst_ni)

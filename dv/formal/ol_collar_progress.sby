@@ -1,9 +1,10 @@
 [options]
 mode prove
+depth 6
 timeout 600
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D OL_FORMAL_PROGRESS_ONLY --top ol_collar_order_formal ol_pkg.sv ol_collar_window.sv ol_collar.sv ol_collar_order_check.sv
