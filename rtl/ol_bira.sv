@@ -1,11 +1,10 @@
 // Built-in redundancy analysis
 //
-// Every memory has a capture slice that sorts its fails as the compares arrive. A word with two
-// or more failing bits takes a spare row for its row, and the other fails go into a table of
-// eight distinct (row, bit) entries, except that a bit already in the table for two rows takes
-// the spare I/O when a third row fails on it. At the end of the run one search engine walks the
-// slices of the run in turn and tries the spare I/O candidates in order, two cycles each, until
-// one leaves at most two rows to cover.
+// Every memory has a capture slice that sorts its fails as the compares arrive. A row takes a
+// spare row as soon as two distinct bits have failed in it, a bit takes the spare I/O when it
+// fails in a third row of the table, and every other fail is kept as a (row, bit) entry of a
+// four-entry table. At the end of the run one search engine walks the slices of the run in turn
+// and tries the spare I/O candidates in order, two cycles each, until one leaves at most two rows.
 
 `include "ol_assert.svh"
 
@@ -28,7 +27,7 @@ module ol_bira
     output logic    [MAX_MEMS-1:0] overflow_o
 );
 
-  localparam int unsigned TABLE_ENTRIES = 8;
+  localparam int unsigned TABLE_ENTRIES = 4;
   localparam int unsigned ROW_SLOTS = SPARE_ROWS + TABLE_ENTRIES;
   localparam logic [MAX_MEMS-1:0] USED_MEMS = MAX_MEMS'((64'd1 << NUM_MEMS) - 64'd1);
 
@@ -122,11 +121,13 @@ module ol_bira
       assign fail_row  = MAX_ROW_W'((cmp_i[mem].addr & ADDR_MASK) >> COL_BITS);
 
       // Matches against the slice
+      // Table rows are distinct and never must rows, so at most one entry matches the row.
       logic [TABLE_ENTRIES-1:0] row_match;
       logic [TABLE_ENTRIES-1:0] bit_match;
       logic [   SPARE_ROWS-1:0] must_match;
+      logic                     row_hit;
       logic                     entry_hit;
-      logic                     covered;
+      logic                     io_hit;
       logic                     bit_rows_full;
       logic [TABLE_ENTRIES-1:0] free_slot;
 
@@ -140,29 +141,45 @@ module ol_bira
         end
       end
 
+      assign row_hit = row_match != '0;
       assign entry_hit = |(row_match & bit_match);
-      assign covered = (must_match != '0) || entry_hit ||
-          (slice_q.io_need && (slice_q.io_bit == fail_bit));
+      assign io_hit = slice_q.io_need && (slice_q.io_bit == fail_bit);
       assign bit_rows_full = (bit_match & (bit_match - TABLE_ENTRIES'(1))) != '0;
       assign free_slot = lowest_zero(slice_q.entry_valid);
 
       // Slice update
-      // The table holds distinct (row, bit) pairs, so the entries on one bit are that bit's
-      // distinct rows. A new row on a bit with two entries is its third and takes the spare I/O.
+      // A second bit in a row, in one word or across words, makes it a must row, because the
+      // spare I/O covers one bit only. Its table entry then goes, so every entry is a row that
+      // has failed on one bit. A third row on a bit forces the spare I/O onto that bit.
+      logic second_bit;
+      logic must_new;
       logic single_new;
       logic force_io;
       logic insert;
       logic overflow_set;
-      logic must_new;
 
-      assign single_new = capture && !multi_bit && !covered;
+      assign second_bit = !multi_bit && row_hit && !entry_hit;
+      assign must_new = capture && (must_match == '0) && (multi_bit || second_bit);
+      assign single_new = capture && !multi_bit && (must_match == '0) && !row_hit && !io_hit;
       assign force_io = single_new && bit_rows_full;
       assign insert = single_new && !bit_rows_full && (free_slot != '0);
       assign overflow_set = single_new && !bit_rows_full && (free_slot == '0);
-      assign must_new = capture && multi_bit && (must_match == '0);
 
       always_comb begin
         slice_d = slice_q;
+
+        if (must_new) begin
+          slice_d.entry_valid = slice_q.entry_valid & ~row_match;
+          if (!slice_q.must_valid[0]) begin
+            slice_d.must_valid[0] = 1'b1;
+            slice_d.must_row[0]   = fail_row;
+          end else if (!slice_q.must_valid[1]) begin
+            slice_d.must_valid[1] = 1'b1;
+            slice_d.must_row[1]   = fail_row;
+          end else begin
+            slice_d.must_over = 1'b1;
+          end
+        end
 
         if (force_io) begin
           if (slice_q.io_need) begin
@@ -187,18 +204,6 @@ module ol_bira
         if (overflow_set) begin
           slice_d.overflow = 1'b1;
         end
-
-        if (must_new) begin
-          if (!slice_q.must_valid[0]) begin
-            slice_d.must_valid[0] = 1'b1;
-            slice_d.must_row[0]   = fail_row;
-          end else if (!slice_q.must_valid[1]) begin
-            slice_d.must_valid[1] = 1'b1;
-            slice_d.must_row[1]   = fail_row;
-          end else begin
-            slice_d.must_over = 1'b1;
-          end
-        end
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,24 +219,38 @@ module ol_bira
       assign slice_state[mem] = slice_q;
 
       // Slice invariants
-      logic duplicate;
+      logic row_twice;
+      logic row_in_must;
+      logic bit_thrice;
       logic forced_left;
 
       always_comb begin
-        duplicate   = 1'b0;
+        row_twice   = 1'b0;
+        row_in_must = 1'b0;
+        bit_thrice  = 1'b0;
         forced_left = 1'b0;
         for (int unsigned entry = 0; entry < TABLE_ENTRIES; entry++) begin
-          for (int unsigned other = entry + 1; other < TABLE_ENTRIES; other++) begin
-            duplicate |= slice_q.entry_valid[entry] && slice_q.entry_valid[other] &&
-                (slice_q.entry_row[entry] == slice_q.entry_row[other]) &&
-                (slice_q.entry_bit[entry] == slice_q.entry_bit[other]);
+          int unsigned same_bit;
+          same_bit = 0;
+          for (int unsigned other = 0; other < TABLE_ENTRIES; other++) begin
+            if (other != entry && slice_q.entry_valid[entry] && slice_q.entry_valid[other]) begin
+              row_twice |= (slice_q.entry_row[entry] == slice_q.entry_row[other]);
+              same_bit += int'(slice_q.entry_bit[entry] == slice_q.entry_bit[other]);
+            end
+          end
+          bit_thrice |= (same_bit > 1);
+          for (int unsigned spare = 0; spare < SPARE_ROWS; spare++) begin
+            row_in_must |= slice_q.entry_valid[entry] && slice_q.must_valid[spare] &&
+                (slice_q.entry_row[entry] == slice_q.must_row[spare]);
           end
           forced_left |= slice_q.entry_valid[entry] && slice_q.io_need && !slice_q.io_conflict &&
               (slice_q.entry_bit[entry] == slice_q.io_bit);
         end
       end
 
-      `OL_ASSERT(a_no_duplicate, !duplicate, clk_i, rst_ni)
+      `OL_ASSERT(a_row_once, !row_twice, clk_i, rst_ni)
+      `OL_ASSERT(a_row_not_must, !row_in_must, clk_i, rst_ni)
+      `OL_ASSERT(a_bit_two_rows, !bit_thrice, clk_i, rst_ni)
       `OL_ASSERT(a_forced_purged, !forced_left, clk_i, rst_ni)
       `OL_ASSERT(a_insert_free, !insert || ((free_slot & slice_q.entry_valid) == '0), clk_i, rst_ni)
       `OL_ASSERT(a_overflow_full, !overflow_set || (&slice_q.entry_valid), clk_i, rst_ni)
@@ -244,6 +263,7 @@ module ol_bira
       `OL_COVER(c_force_io, force_io && !slice_q.io_need, clk_i, rst_ni)
       `OL_COVER(c_overflow, overflow_set, clk_i, rst_ni)
       `OL_COVER(c_must_over, must_new && (&slice_q.must_valid), clk_i, rst_ni)
+      `OL_COVER(c_second_bit, must_new && second_bit, clk_i, rst_ni)
     end else begin : g_unused
       assign slice_state[mem] = '0;
     end
@@ -256,7 +276,6 @@ module ol_bira
   logic          [    MEM_IDX_W-1:0]                select_q;
   logic                                             done_q;
   slice_t                                           work_q;
-  logic          [    ROW_SLOTS-1:0][ROW_SLOTS-1:0] same_row_q;
   logic          [TABLE_ENTRIES-1:0]                untried_q;
   logic                                             candidate_io_q;
   logic          [     IO_IDX_W-1:0]                candidate_bit_q;
@@ -277,18 +296,11 @@ module ol_bira
     end
   end
 
-  // Equal rows and the first entry of each bit, once per slice
-  logic [ROW_SLOTS-1:0][ROW_SLOTS-1:0] same_row;
+  // First entry of each bit, once per slice
   logic [TABLE_ENTRIES-1:0] first_of_bit;
   logic unrepairable;
 
   always_comb begin
-    same_row = '0;
-    for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
-      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-        same_row[slot][earlier] = (slot_row[slot] == slot_row[earlier]);
-      end
-    end
     for (int unsigned entry = 0; entry < TABLE_ENTRIES; entry++) begin
       first_of_bit[entry] = work_q.entry_valid[entry];
       for (int unsigned earlier = 0; earlier < entry; earlier++) begin
@@ -302,23 +314,15 @@ module ol_bira
 
   assign unrepairable = work_q.overflow || work_q.must_over || work_q.io_conflict;
 
-  // Rows left by the candidate, each counted once
-  logic [ROW_SLOTS-1:0] active;
+  // Rows left by the candidate
+  // The slots hold distinct rows, which the slice invariants check, so no row is counted twice.
   logic [ROW_SLOTS-1:0] keep;
 
   always_comb begin
-    active = slot_valid;
+    keep = slot_valid;
     for (int unsigned entry = 0; entry < TABLE_ENTRIES; entry++) begin
       if (candidate_io_q && (work_q.entry_bit[entry] == candidate_bit_q)) begin
-        active[SPARE_ROWS+entry] = 1'b0;
-      end
-    end
-    keep = active;
-    for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
-      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-        if (active[earlier] && same_row_q[slot][earlier]) begin
-          keep[slot] = 1'b0;
-        end
+        keep[SPARE_ROWS+entry] = 1'b0;
       end
     end
   end
@@ -378,7 +382,6 @@ module ol_bira
       select_q <= '0;
       done_q <= 1'b0;
       work_q <= '0;
-      same_row_q <= '0;
       untried_q <= '0;
       candidate_io_q <= 1'b0;
       candidate_bit_q <= '0;
@@ -414,7 +417,6 @@ module ol_bira
         end
 
         ST_PREP: begin
-          same_row_q <= same_row;
           untried_q <= first_of_bit;
           candidate_io_q <= work_q.io_need;
           candidate_bit_q <= work_q.io_bit;
