@@ -22,9 +22,10 @@ module ol_bira_tb;
   import "DPI-C" function int olm_bira_io();
 
   localparam int unsigned RANDOM_MAPS = 20000;
-  localparam int unsigned REPEAT_MAPS = 2000;
-  localparam int unsigned DENSE_MAPS = 5000;
   localparam int unsigned BATCH_ROUNDS = 300;
+  localparam int unsigned DIRECTED_ORDERS = 12;
+  localparam int unsigned MANY_WORDS = 256;
+  localparam int unsigned CAPTURE_ENTRIES = 4;
   localparam real AGREEMENT_TARGET = 99.5;
   localparam int unsigned DONE_TIMEOUT = 2000;
 
@@ -34,10 +35,44 @@ module ol_bira_tb;
   typedef struct {
     int unsigned maps;
     int unsigned disagreements;
-    int unsigned overflow_disagreements;
     int unsigned overflows;
     int unsigned repairable;
+    int unsigned over_table;
   } tally_t;
+
+  // Classes of random fail maps, drawn in a fixed rotation
+  typedef enum int unsigned {
+    CLASS_SINGLE,
+    CLASS_MULTI_BIT,
+    CLASS_ROW_BITS,
+    CLASS_PARTIAL_COLUMN,
+    CLASS_WHOLE_COLUMN,
+    CLASS_MIXED,
+    CLASS_COUNT
+  } map_class_e;
+
+  localparam string CLASS_NAMES[CLASS_COUNT] = '{
+      "single cells",
+      "multi-bit words",
+      "row bits",
+      "partial column",
+      "whole column",
+      "mixed"
+  };
+
+  localparam map_class_e CLASS_SCHEDULE[11] = '{
+      CLASS_SINGLE,
+      CLASS_MULTI_BIT,
+      CLASS_ROW_BITS,
+      CLASS_PARTIAL_COLUMN,
+      CLASS_MIXED,
+      CLASS_SINGLE,
+      CLASS_MULTI_BIT,
+      CLASS_ROW_BITS,
+      CLASS_PARTIAL_COLUMN,
+      CLASS_MIXED,
+      CLASS_WHOLE_COLUMN
+  };
 
   logic clk;
   logic rst_n;
@@ -112,10 +147,8 @@ module ol_bira_tb;
   endtask
 
   // Map generation
-  // k single-bit fails, k uniform 0 to 6, then with probability 0.25 a bit failing in r
-  // distinct words (r uniform 1 to 8), then with probability 0.25 a word with two failing bits.
-  // Dense maps, outside that distribution, have up to 12 single-bit fails, up to two failing bits
-  // and up to three two-bit words, so the table overflows and two bits can need the spare I/O.
+  // Each map is drawn from one class. The counts run from one fail to well past what two rows
+  // and one I/O can cover, and the class mix sets how many maps are unrepairable.
   function automatic int unsigned pick(input int unsigned count);
     return $urandom_range(count - 1, 0);
   endfunction
@@ -129,97 +162,222 @@ module ol_bira_tb;
     end
   endfunction
 
-  function automatic void add_column(ref fail_map_t fails, input int unsigned words,
-                                     input int unsigned width);
-    int unsigned column_bit;
-    int unsigned column_words;
-    bit column_used[int];
-    column_bit   = pick(width);
-    column_words = $urandom_range(8, 1);
-    while (column_used.num() < column_words) begin
-      column_used[int'(pick(words))] = 1'b1;
+  function automatic void add_cell(ref fail_map_t fails, input int word, input int unsigned bit_pos);
+    add_fail(fails, word, MAX_DATA_W'(1) << bit_pos);
+  endfunction
+
+  // Clustered cells fall in three rows and three bits, so many of them share a spare.
+  function automatic void add_singles(ref fail_map_t fails, input int unsigned count,
+                                      input geom_t geom, input bit clustered);
+    int unsigned words;
+    int unsigned width;
+    int unsigned per_row;
+    int unsigned rows[3];
+    int unsigned bits[3];
+    words = 1 << int'(geom.addr_bits);
+    width = int'(geom.data_width);
+    per_row = 1 << int'(geom.col_bits);
+    foreach (rows[index]) begin
+      rows[index] = pick(words / per_row);
+      bits[index] = pick(width);
     end
-    foreach (column_used[word]) begin
-      add_fail(fails, word, MAX_DATA_W'(1) << column_bit);
+    for (int unsigned index = 0; index < count; index++) begin
+      if (clustered) begin
+        add_cell(fails, int'(rows[pick(3)] * per_row + pick(per_row)), bits[pick(3)]);
+      end else begin
+        add_cell(fails, int'(pick(words)), pick(width));
+      end
     end
   endfunction
 
-  function automatic void add_double(ref fail_map_t fails, input int unsigned words,
-                                     input int unsigned width);
-    int unsigned first_bit;
-    int unsigned second_bit;
-    first_bit  = pick(width);
-    second_bit = (first_bit + 1 + pick(width - 1)) % width;
-    add_fail(fails, int'(pick(words)),
-             (MAX_DATA_W'(1) << first_bit) | (MAX_DATA_W'(1) << second_bit));
-  endfunction
-
-  function automatic void make_map(ref fail_map_t fails, input int unsigned words,
-                                   input int unsigned width, input bit dense);
-    int unsigned singles;
-    fails.delete();
-    singles = $urandom_range(dense ? 12 : 6, 0);
-    for (int unsigned fail_idx = 0; fail_idx < singles; fail_idx++) begin
-      add_fail(fails, int'(pick(words)), MAX_DATA_W'(1) << pick(width));
-    end
-    if (dense) begin
-      repeat ($urandom_range(2, 0)) add_column(fails, words, width);
-      repeat ($urandom_range(3, 0)) add_double(fails, words, width);
+  // Two to four failing bits in one word, adjacent or anywhere in it
+  function automatic void add_multi_bit(ref fail_map_t fails, input geom_t geom);
+    int unsigned width;
+    int unsigned count;
+    int unsigned first;
+    bit [MAX_DATA_W-1:0] mask;
+    width = int'(geom.data_width);
+    count = $urandom_range(4, 2);
+    first = pick(width);
+    mask  = '0;
+    if (pick(2) == 0) begin
+      for (int unsigned offset = 0; offset < count; offset++) begin
+        mask[(first+offset)%width] = 1'b1;
+      end
     end else begin
-      if (pick(4) == 0) begin
-        add_column(fails, words, width);
+      while ($countones(mask) < count) begin
+        mask[pick(width)] = 1'b1;
       end
-      if (pick(4) == 0) begin
-        add_double(fails, words, width);
+    end
+    add_fail(fails, int'(pick(1 << int'(geom.addr_bits))), mask);
+  endfunction
+
+  // One row failing on several distinct bits, one bit a word, the words of the row in turn
+  function automatic void add_row_bits(ref fail_map_t fails, input int unsigned count,
+                                       input geom_t geom);
+    int unsigned width;
+    int unsigned per_row;
+    int unsigned row;
+    int unsigned first_word;
+    bit [MAX_DATA_W-1:0] used;
+    int unsigned bit_pos;
+    width = int'(geom.data_width);
+    per_row = 1 << int'(geom.col_bits);
+    row = pick((1 << int'(geom.addr_bits)) / per_row);
+    first_word = pick(per_row);
+    used = '0;
+    for (int unsigned index = 0; index < count && index < width; index++) begin
+      do begin
+        bit_pos = pick(width);
+      end while (used[bit_pos]);
+      used[bit_pos] = 1'b1;
+      add_cell(fails, int'(row * per_row + (first_word + index) % per_row), bit_pos);
+    end
+  endfunction
+
+  // One bit failing in a run of consecutive words or in words spread over the memory
+  function automatic void add_partial_column(ref fail_map_t fails, input int unsigned count,
+                                             input int unsigned bit_pos, input geom_t geom);
+    int unsigned words;
+    int unsigned start;
+    words = 1 << int'(geom.addr_bits);
+    start = pick(words);
+    if (pick(2) == 0) begin
+      for (int unsigned index = 0; index < count; index++) begin
+        add_cell(fails, int'((start + index) % words), bit_pos);
+      end
+    end else begin
+      for (int unsigned index = 0; index < count; index++) begin
+        add_cell(fails, int'(pick(words)), bit_pos);
       end
     end
   endfunction
 
-  // Second reference: every choice of at most two rows and at most one I/O, in the bench
-  // Rows and bits that carry no fail cannot help, so only those of the map are enumerated.
-  function automatic bit exhaustive_repairable(ref fail_map_t fails, input int unsigned col_bits);
-    int rows[$];
-    int bits[$];
-    bit [MAX_DATA_W-1:0] bits_seen;
-    bit row_seen[int];
+  function automatic void add_whole_column(ref fail_map_t fails, input int unsigned bit_pos,
+                                           input geom_t geom);
+    for (int word = 0; word < (1 << int'(geom.addr_bits)); word++) begin
+      add_cell(fails, word, bit_pos);
+    end
+  endfunction
 
+  function automatic int unsigned other_bit(input int unsigned bit_pos, input int unsigned width);
+    return (bit_pos + 1 + pick(width - 1)) % width;
+  endfunction
+
+  function automatic void make_map(ref fail_map_t fails, input map_class_e map_class,
+                                   input geom_t geom);
+    int unsigned width;
+    int unsigned column_bit;
+    width = int'(geom.data_width);
+    column_bit = pick(width);
+    fails.delete();
+    unique case (map_class)
+      CLASS_SINGLE: begin
+        add_singles(fails, $urandom_range(8, 1), geom, pick(2) == 0);
+      end
+
+      CLASS_MULTI_BIT: begin
+        repeat ($urandom_range(3, 1)) add_multi_bit(fails, geom);
+        if (pick(2) == 0) begin
+          add_singles(fails, $urandom_range(2, 1), geom, 1'b0);
+        end
+      end
+
+      CLASS_ROW_BITS: begin
+        repeat ($urandom_range(3, 1)) add_row_bits(fails, $urandom_range(6, 2), geom);
+        if (pick(2) == 0) begin
+          add_singles(fails, $urandom_range(2, 1), geom, 1'b0);
+        end
+      end
+
+      CLASS_PARTIAL_COLUMN: begin
+        add_partial_column(fails, $urandom_range(64, 1), column_bit, geom);
+        if (pick(2) == 0) begin
+          add_partial_column(fails, $urandom_range(12, 1), other_bit(column_bit, width), geom);
+        end
+        if (pick(2) == 0) begin
+          add_singles(fails, $urandom_range(2, 1), geom, 1'b0);
+        end
+      end
+
+      CLASS_WHOLE_COLUMN: begin
+        add_whole_column(fails, column_bit, geom);
+        if (pick(2) == 0) begin
+          add_singles(fails, $urandom_range(4, 1), geom, pick(2) == 0);
+        end
+        if (pick(3) == 0) begin
+          add_partial_column(fails, $urandom_range(8, 1), other_bit(column_bit, width), geom);
+        end
+      end
+
+      default: begin
+        repeat ($urandom_range(4, 2)) begin
+          unique case (pick(5))
+            0: add_singles(fails, $urandom_range(3, 1), geom, pick(2) == 0);
+            1: add_multi_bit(fails, geom);
+            2: add_row_bits(fails, $urandom_range(4, 2), geom);
+            3: add_partial_column(fails, $urandom_range(16, 1), pick(width), geom);
+            default: begin
+              if (pick(4) == 0) begin
+                add_whole_column(fails, pick(width), geom);
+              end else begin
+                add_singles(fails, 1, geom, 1'b0);
+              end
+            end
+          endcase
+        end
+      end
+    endcase
+  endfunction
+
+  // Distinct failing (row, bit) pairs of a map
+  function automatic int unsigned row_bit_pairs(ref fail_map_t fails, input int unsigned col_bits);
+    bit [MAX_DATA_W-1:0] row_bits[int];
+    int unsigned pairs;
+    foreach (fails[word]) begin
+      if (row_bits.exists(word >> col_bits)) begin
+        row_bits[word>>col_bits] |= fails[word];
+      end else begin
+        row_bits[word>>col_bits] = fails[word];
+      end
+    end
+    pairs = 0;
+    foreach (row_bits[row]) begin
+      pairs += $countones(row_bits[row]);
+    end
+    return pairs;
+  endfunction
+
+  // Second reference, in the bench: no spare I/O and then every failing bit as the spare I/O,
+  // each with the rows that still hold a fail. Only those rows can help, so a choice with at
+  // most two of them is the same as a pair of rows that covers the map.
+  function automatic bit exhaustive_repairable(ref fail_map_t fails, input int unsigned col_bits);
+    bit [MAX_DATA_W-1:0] bits_seen;
     bits_seen = '0;
     foreach (fails[word]) begin
-      if (!row_seen.exists(word >> col_bits)) begin
-        row_seen[word>>col_bits] = 1'b1;
-        rows.push_back(word >> col_bits);
-      end
       bits_seen |= fails[word];
     end
-    rows.push_front(-1);
-    bits.push_back(-1);
-    for (int bit_pos = 0; bit_pos < MAX_DATA_W; bit_pos++) begin
-      if (bits_seen[bit_pos]) begin
-        bits.push_back(bit_pos);
+    for (int io = -1; io < int'(MAX_DATA_W); io++) begin
+      bit row_left[int];
+      row_left.delete();
+      if (io >= 0 && !bits_seen[io]) begin
+        continue;
       end
-    end
-
-    foreach (bits[io_idx]) begin
-      for (int first = 0; first < rows.size(); first++) begin
-        for (int second = first; second < rows.size(); second++) begin
-          bit covers;
-          covers = 1'b1;
-          foreach (fails[word]) begin
-            bit [MAX_DATA_W-1:0] left;
-            left = fails[word];
-            if (bits[io_idx] >= 0) begin
-              left[bits[io_idx]] = 1'b0;
-            end
-            if (left != '0 && (word >> col_bits) != rows[first] &&
-                (word >> col_bits) != rows[second]) begin
-              covers = 1'b0;
-              break;
-            end
-          end
-          if (covers) begin
-            return 1'b1;
+      foreach (fails[word]) begin
+        bit [MAX_DATA_W-1:0] left;
+        left = fails[word];
+        if (io >= 0) begin
+          left[io] = 1'b0;
+        end
+        if (left != '0) begin
+          row_left[word>>col_bits] = 1'b1;
+          if (row_left.num() > SPARE_ROWS) begin
+            break;
           end
         end
+      end
+      if (row_left.num() <= SPARE_ROWS) begin
+        return 1'b1;
       end
     end
     return 1'b0;
@@ -277,21 +435,35 @@ module ol_bira_tb;
     bit [MAX_DATA_W-1:0] mask;
   } feed_t;
 
-  // Compares in random order: one per failing word, or, as a March test reads, one to five reads
-  // of each failing word mixed with passing reads of other words
+  // Compares in random order. One read per failing word, or, as a March test reads, one to three
+  // reads of each failing word mixed with passing reads. A March read can show only part of a
+  // word's failing bits, so each read shows a random part and the last read shows what is left.
+  // Maps with more than MANY_WORDS failing words get one read a word to bound the run time.
   function automatic void make_feed(ref fail_map_t fails, ref feed_t feed[$], input bit march_like,
                                     input int unsigned words);
     feed_t item;
     int unsigned swap;
+    bit repeat_reads;
     feed.delete();
+    repeat_reads = march_like && fails.num() <= MANY_WORDS;
     foreach (fails[word]) begin
       int unsigned reads;
-      reads = march_like ? $urandom_range(5, 1) : 1;
-      for (int unsigned read = 0; read < reads; read++) begin
-        item.word = word;
-        item.mask = fails[word];
-        feed.push_back(item);
+      bit [MAX_DATA_W-1:0] shown;
+      reads = repeat_reads ? $urandom_range(3, 1) : 1;
+      shown = '0;
+      item.word = word;
+      for (int unsigned read = 1; read < reads; read++) begin
+        item.mask = fails[word] & {$urandom, $urandom};
+        shown |= item.mask;
+        if (item.mask != '0) begin
+          feed.push_back(item);
+        end
       end
+      item.mask = (pick(2) == 0) ? fails[word] : (fails[word] & ~shown);
+      if (item.mask == '0) begin
+        item.mask = fails[word];
+      end
+      feed.push_back(item);
     end
     if (march_like) begin
       int unsigned passing;
@@ -364,13 +536,11 @@ module ol_bira_tb;
     tally.repairable += expected;
     if (!agree) begin
       tally.disagreements++;
-      if (got_overflow === 1'b1) begin
-        tally.overflow_disagreements++;
-      end else if (!covers) begin
+      if (!covers) begin
         fail($sformatf("%s: assignment %p leaves a fail uncovered", name, got_result));
       end else begin
-        fail($sformatf(
-             "%s: verdict %b, exhaustive search %b, no overflow", name, got_repairable, expected));
+        fail($sformatf("%s: verdict %b with overflow %b, exhaustive search %b", name,
+                       got_repairable, got_overflow, expected));
       end
     end
   endtask
@@ -392,7 +562,7 @@ module ol_bira_tb;
     run_mask  <= '0;
 
     foreach (feed[index]) begin
-      gap = $urandom_range(3, 0);
+      gap = (pick(4) == 0) ? $urandom_range(3, 1) : 0;
       repeat (gap) begin
         cmp[0] <= '0;
         @(negedge clk);
@@ -423,50 +593,190 @@ module ol_bira_tb;
     return 100.0 * real'(tally.maps - tally.disagreements) / real'(tally.maps);
   endfunction
 
-  // Random maps, one compare per failing word
-  task automatic test_random(input int unsigned maps, input bit march_like, input bit dense,
-                             input string label);
+  function automatic real share(input int unsigned part, input int unsigned whole);
+    return 100.0 * real'(part) / real'(whole);
+  endfunction
+
+  function automatic void add_tally(ref tally_t total, input tally_t part);
+    total.maps += part.maps;
+    total.disagreements += part.disagreements;
+    total.overflows += part.overflows;
+    total.repairable += part.repairable;
+    total.over_table += part.over_table;
+  endfunction
+
+  function automatic void print_tally(input string label, input tally_t tally);
+    $display("%-16s maps %5d  unrepairable %5.1f%%  over %0d pairs %5.1f%%  overflow %5d  agreement %7.3f%%",
+             label, tally.maps, share(tally.maps - tally.repairable, tally.maps), CAPTURE_ENTRIES,
+             share(tally.over_table, tally.maps), tally.overflows, percent(tally));
+  endfunction
+
+  // Random maps of every class, each fed as a March test reads it
+  task automatic test_random(input int unsigned maps, input int unsigned seed);
     fail_map_t fails;
-    tally_t tally;
-    tally = '{default: 0};
-    for (int unsigned map = 0; map < maps; map++) begin
-      make_map(fails, 1 << int'(GEOM_MIXED[0].addr_bits), int'(GEOM_MIXED[0].data_width), dense);
-      run_map(fails, march_like);
-      check_verdict(fails, 0, $sformatf("map %0d", map), repairable[0], overflow[0], result[0],
-                    tally);
+    tally_t tally[CLASS_COUNT];
+    tally_t total;
+    map_class_e map_class;
+    geom_t geom;
+    geom = GEOM_MIXED[0];
+    total = '{default: 0};
+    foreach (tally[index]) begin
+      tally[index] = '{default: 0};
     end
-    $display("MEASURED %s=%0.3f maps=%0d disagreements=%0d overflow_disagreements=%0d", label,
-             percent(tally), tally.maps, tally.disagreements, tally.overflow_disagreements);
-    $display("maps repairable by exhaustive search %0d, with a table overflow %0d",
-             tally.repairable, tally.overflows);
-    if (!dense && percent(tally) < AGREEMENT_TARGET) begin
-      fail($sformatf("agreement %0.3f%% is below %0.1f%%", percent(tally), AGREEMENT_TARGET));
+
+    for (int unsigned map = 0; map < maps; map++) begin
+      map_class = CLASS_SCHEDULE[map%$size(CLASS_SCHEDULE)];
+      make_map(fails, map_class, geom);
+      run_map(fails, 1'b1);
+      check_verdict(fails, 0, $sformatf("map %0d (%s)", map, CLASS_NAMES[map_class]), repairable[0],
+                    overflow[0], result[0], tally[map_class]);
+      tally[map_class].over_table += (row_bit_pairs(fails, int'(geom.col_bits)) > CAPTURE_ENTRIES);
+    end
+
+    $display("seed %0d, %0d maps", seed, maps);
+    foreach (tally[index]) begin
+      print_tally(CLASS_NAMES[index], tally[index]);
+      add_tally(total, tally[index]);
+    end
+    print_tally("all", total);
+    $display("MEASURED bira_agreement=%0.3f maps=%0d disagreements=%0d unrepairable=%0.1f over_table=%0.1f",
+             percent(total), total.maps, total.disagreements,
+             share(total.maps - total.repairable, total.maps), share(total.over_table, total.maps));
+
+    if (percent(total) < AGREEMENT_TARGET) begin
+      fail($sformatf("agreement %0.3f%% is below %0.1f%%", percent(total), AGREEMENT_TARGET));
+    end
+    if (3 * (total.maps - total.repairable) < total.maps ||
+        2 * (total.maps - total.repairable) > total.maps) begin
+      fail("the share of unrepairable maps is outside a third to a half");
+    end
+    if (10 * total.over_table < total.maps) begin
+      fail($sformatf("fewer than a tenth of the maps have over %0d failing (row, bit) pairs",
+                     CAPTURE_ENTRIES));
     end
   endtask
 
-  // Single memory, one directed map fed as a March test would read it
-  task automatic run_directed(ref fail_map_t fails, input string name, input bit want_repairable,
-                              input bit want_overflow, input bit want_reference);
+  // Single memory, one directed map in several feed orders: ascending and descending addresses,
+  // then random March-like orders. The expected verdict is the model's. A want_overflow of -1
+  // leaves the overflow flag unchecked beyond what check_verdict asks of it.
+  task automatic run_directed(ref fail_map_t fails, input string name, input int want_overflow);
     tally_t  tally;
     repair_t model_result;
+    bit      expected;
+    feed_t   feed[$];
+    feed_t   item;
     tally = '{default: 0};
-    if (model_repairable(
-            fails, 0, model_result
-        ) != want_reference || exhaustive_repairable(
-            fails, int'(GEOM_MIXED[0].col_bits)
-        ) != want_reference) begin
-      fail($sformatf("%s: an exhaustive search does not give %b", name, want_reference));
+    expected = model_repairable(fails, 0, model_result);
+    $display("%s: model repairable %b with %p", name, expected, model_result);
+
+    for (int order = 0; order < DIRECTED_ORDERS; order++) begin
+      if (order < 2) begin
+        feed.delete();
+        foreach (fails[word]) begin
+          item.word = word;
+          item.mask = fails[word];
+          if (order == 0) begin
+            feed.push_back(item);
+          end else begin
+            feed.push_front(item);
+          end
+        end
+        run_feed(feed);
+      end else begin
+        run_map(fails, 1'b1);
+      end
+      check_verdict(fails, 0, $sformatf("%s order %0d", name, order), repairable[0], overflow[0],
+                    result[0], tally);
+      if (want_overflow >= 0 && overflow[0] !== 1'(want_overflow)) begin
+        fail($sformatf("%s order %0d: overflow %b, expected %0d", name, order, overflow[0],
+                       want_overflow));
+      end
     end
-    run_map(fails, 1'b1);
     $display("%s: repairable %b overflow %b result %p", name, repairable[0], overflow[0],
              result[0]);
-    if (repairable[0] !== want_repairable || overflow[0] !== want_overflow) begin
-      fail($sformatf(
-           "%s: expected repairable %b and overflow %b", name, want_repairable, want_overflow));
+  endtask
+
+  function automatic int word_of(input int row, input int column);
+    return row * 4 + column;
+  endfunction
+
+  // Rows that fail on several bits, one bit a word. Rows 7 and 40 fail on four bits each and
+  // row 90 on bit 5, so the two rows and the spare I/O on bit 5 repair the memory. The
+  // neighbours add a fail that keeps it repairable or one that does not.
+  task automatic test_row_bits();
+    fail_map_t fails;
+    fail_map_t base;
+    int row7_bits[4] = '{3, 9, 12, 20};
+    int row40_bits[4] = '{1, 14, 22, 30};
+
+    base.delete();
+    foreach (row7_bits[column]) begin
+      add_cell(base, word_of(7, column), row7_bits[column]);
+      add_cell(base, word_of(40, column), row40_bits[column]);
     end
-    if (!want_overflow) begin
-      check_verdict(fails, 0, name, repairable[0], overflow[0], result[0], tally);
+    add_cell(base, word_of(90, 2), 5);
+    fails = base;
+    run_directed(fails, "rows_7_40_bit_5", 0);
+
+    fails = base;
+    add_cell(fails, word_of(91, 0), 5);
+    add_cell(fails, word_of(300, 3), 5);
+    run_directed(fails, "bit_5_three_rows", 0);
+
+    fails = base;
+    add_cell(fails, word_of(91, 1), 6);
+    run_directed(fails, "bits_5_6", 0);
+
+    fails = base;
+    add_cell(fails, word_of(60, 0), 2);
+    add_cell(fails, word_of(60, 3), 17);
+    run_directed(fails, "third_row_two_bits", 0);
+
+    fails = base;
+    add_cell(fails, word_of(90, 1), 6);
+    run_directed(fails, "row_90_two_bits", 0);
+
+    // Two bits are enough to take a row, and bit 5 fails in three other rows
+    fails.delete();
+    add_cell(fails, word_of(7, 0), 3);
+    add_cell(fails, word_of(7, 2), 9);
+    add_cell(fails, word_of(40, 1), 14);
+    add_cell(fails, word_of(40, 3), 30);
+    add_cell(fails, word_of(90, 0), 5);
+    add_cell(fails, word_of(91, 0), 5);
+    add_cell(fails, word_of(92, 0), 5);
+    run_directed(fails, "two_bits_each", 0);
+
+    // Row 7 fails on the spare I/O's bit and on one more, so it still needs a spare row
+    fails.delete();
+    add_cell(fails, word_of(10, 0), 5);
+    add_cell(fails, word_of(20, 1), 5);
+    add_cell(fails, word_of(30, 2), 5);
+    add_cell(fails, word_of(7, 0), 5);
+    add_cell(fails, word_of(7, 2), 9);
+    add_cell(fails, word_of(40, 3), 12);
+    run_directed(fails, "row_on_io_bit", 0);
+    add_cell(fails, word_of(50, 1), 13);
+    run_directed(fails, "row_on_io_bit_more", -1);
+
+    // A two-bit word and a single bit in row 7, single bits in two words of row 40
+    fails.delete();
+    add_fail(fails, word_of(7, 1), (MAX_DATA_W'(1) << 3) | (MAX_DATA_W'(1) << 9));
+    add_cell(fails, word_of(7, 3), 12);
+    add_cell(fails, word_of(40, 0), 1);
+    add_cell(fails, word_of(40, 2), 14);
+    add_cell(fails, word_of(90, 2), 5);
+    run_directed(fails, "word_and_row_bits", 0);
+
+    // Rows 200 and 700 fail on four bits each, row 33 on bit 30
+    fails.delete();
+    for (int column = 0; column < 4; column++) begin
+      add_cell(fails, word_of(200, column), column);
+      add_cell(fails, word_of(700, column), column + 8);
     end
+    run_directed(fails, "rows_200_700", 0);
+    add_cell(fails, word_of(33, 1), 30);
+    run_directed(fails, "rows_200_700_bit_30", 0);
   endtask
 
   // A fuse-repaired memory seen with its repair disabled: the two rows its fuses replace and a
@@ -480,24 +790,32 @@ module ol_bira_tb;
     add_fail(fails, 900 * 4 + 3, 64'h8000_0001);
     add_fail(fails, 900 * 4 + 0, 64'h0000_0040);
     add_fail(fails, 1000 * 4 + 2, 64'h0000_0060);
-    run_directed(fails, "fuse_must3", 1'b0, 1'b0, 1'b0);
+    run_directed(fails, "fuse_must3", 0);
   endtask
 
-  // Eight single-bit fails in four words of each of rows 200 and 700 fill the table exactly and
-  // two rows repair them. One more on bit 30 overflows the table, so although two rows and the
-  // spare I/O repair the map, the verdict is unrepairable by design.
+  // Rows 1 and 2 fail on bit 4 and rows 3 and 4 on bit 8. That fills the four entries, and the
+  // spare I/O on either bit with the other two rows repairs it. A second bit in row 1 frees its
+  // entry. A fifth row on bit 12 has no entry left in any order, and the map is unrepairable.
   task automatic test_overflow();
     fail_map_t fails;
+    fail_map_t base;
     feed_t feed[$];
     feed_t item;
-    fails.delete();
-    for (int unsigned column = 0; column < 4; column++) begin
-      add_fail(fails, 200 * 4 + int'(column), MAX_DATA_W'(1) << column);
-      add_fail(fails, 700 * 4 + int'(column), MAX_DATA_W'(1) << (column + 8));
-    end
-    run_directed(fails, "eight_entries", 1'b1, 1'b0, 1'b1);
-    add_fail(fails, 33 * 4 + 1, MAX_DATA_W'(1) << 30);
-    run_directed(fails, "overflow", 1'b0, 1'b1, 1'b1);
+    base.delete();
+    add_cell(base, word_of(1, 0), 4);
+    add_cell(base, word_of(2, 1), 4);
+    add_cell(base, word_of(3, 2), 8);
+    add_cell(base, word_of(4, 3), 8);
+    fails = base;
+    run_directed(fails, "four_entries", 0);
+
+    fails = base;
+    add_cell(fails, word_of(1, 2), 8);
+    run_directed(fails, "four_entries_row_1_bit_8", 0);
+
+    fails = base;
+    add_cell(fails, word_of(5, 0), 12);
+    run_directed(fails, "overflow", 1);
 
     // Two-bit words in rows 200 and 700 come first, then the single-bit fails of those rows,
     // which need no entry, and three more fails elsewhere: unrepairable, with no overflow.
@@ -511,6 +829,7 @@ module ol_bira_tb;
     add_fail(fails, 10 * 4, MAX_DATA_W'(1) << 20);
     add_fail(fails, 20 * 4, MAX_DATA_W'(1) << 21);
     add_fail(fails, 30 * 4, MAX_DATA_W'(1) << 22);
+    run_directed(fails, "must_rows_then_three", -1);
     feed.delete();
     foreach (fails[word]) begin
       item.word = word;
@@ -539,7 +858,7 @@ module ol_bira_tb;
     end
     add_fail(fails, 60 * 4 + 1, 64'h0000_0003);
     add_fail(fails, 70 * 4 + 2, 64'h0001_0010);
-    run_directed(fails, "forced_io", 1'b1, 1'b0, 1'b1);
+    run_directed(fails, "forced_io", 0);
 
     fails.delete();
     for (int unsigned row = 10; row <= 50; row += 10) begin
@@ -548,7 +867,7 @@ module ol_bira_tb;
     for (int unsigned row = 80; row <= 100; row += 10) begin
       add_fail(fails, int'(row) * 4 + 3, MAX_DATA_W'(1) << 9);
     end
-    run_directed(fails, "two_forced_io", 1'b0, 1'b0, 1'b0);
+    run_directed(fails, "two_forced_io", 0);
   endtask
 
   // Batches on the sixteen-memory build, every memory fed in parallel
@@ -573,8 +892,7 @@ module ol_bira_tb;
         kept_result[mem] = batch_result[mem];
         kept_repairable[mem] = batch_repairable[mem];
         if (mask[mem]) begin
-          make_map(fails[mem], 1 << int'(GEOM_MIXED[mem].addr_bits),
-                   int'(GEOM_MIXED[mem].data_width), round[1]);
+          make_map(fails[mem], CLASS_SCHEDULE[pick($size(CLASS_SCHEDULE))], GEOM_MIXED[mem]);
           make_feed(fails[mem], feed[mem], round[0], 1 << int'(GEOM_MIXED[mem].addr_bits));
         end else begin
           feed[mem].delete();
@@ -631,9 +949,8 @@ module ol_bira_tb;
         end
       end
     end
-    $display(
-        "batch: %0d memories in %0d batches, agreement %0.3f%%, disagreements %0d (overflow %0d)",
-        tally.maps, rounds, percent(tally), tally.disagreements, tally.overflow_disagreements);
+    $display("batch: %0d memories in %0d batches, agreement %0.3f%%, disagreements %0d, overflows %0d",
+             tally.maps, rounds, percent(tally), tally.disagreements, tally.overflows);
   endtask
 
   // Test selection
@@ -676,9 +993,8 @@ module ol_bira_tb;
     repeat (2) @(negedge clk);
 
     case (test)
-      "bira_random": test_random(RANDOM_MAPS, 1'b0, 1'b0, "bira_agreement");
-      "bira_repeat": test_random(REPEAT_MAPS, 1'b1, 1'b0, "bira_repeat_agreement");
-      "bira_dense": test_random(DENSE_MAPS, 1'b1, 1'b1, "bira_dense_agreement");
+      "bira_random": test_random(RANDOM_MAPS, seed);
+      "bira_row_bits": test_row_bits();
       "bira_fuse_must3": test_fuse_must3();
       "bira_overflow": test_overflow();
       "bira_forced_io": test_forced_io();
