@@ -144,6 +144,16 @@ and result therefore always belong to its last BIRA run, and a run without BIRA 
 alone. MISR mode counts as no BIRA here, because raw reads carry no fail and the analysis would
 clear every repair.
 
+Each memory has its own capture slice, which takes a compare in one cycle from the fail mask, the
+row and the slice's registers alone. A slice holds two must-repair rows with a flag for a third,
+the spare I/O bit with a conflict flag, four (row, bit) entries and the overflow flag. A fail
+matches its row and bit against every entry in parallel. A row that is in the table on another
+bit becomes a must-repair row and loses its entry in the same cycle, so the table rows are
+distinct and none is a must-repair row. The search relies on this and counts the rows of a
+candidate without comparing them. Assertions in the slice check it, together with the limit of
+two entries per bit. The search takes three cycles per memory plus two for each candidate, and
+there are at most five candidates, so a memory takes at most 13 cycles.
+
 At the end of a batch's last pass, where a run without BIRA would take the verdicts, the scheduler
 goes to ``ST_ANALYZE`` and pulses ``analyze_i``. The engine has ended and every comparator of the
 run is idle at that point, so no fail is still on its way to a slice. The search takes a few

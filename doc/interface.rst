@@ -469,13 +469,34 @@ to the end of the batch, so the analysis sees every original fault, including th
 covered. Each batch is analysed once its last compare has been made, which with the retention
 option is after the retention pass.
 
-The analysis works per memory. A word with two or more failing bits needs a spare row for its
-row. A bit position (I/O) that fails in more rows than there are spare rows needs the spare I/O.
-Other fails go into a table of up to eight distinct (row, bit) entries, and more are recorded as
-an overflow. At the end of the batch the spare I/O candidates are tried in order: the one that is
-needed if any, else none, then each bit of the table in table order. For each candidate the rows
-still uncovered are counted, and the first candidate that leaves at most two rows is taken. The
-memory is repairable if one is found. A memory with a table overflow is reported unrepairable.
+The analysis works per memory and sorts the fails as the compares arrive. A row becomes a
+must-repair row when a word of it fails on two or more bits, or when it has a table entry on one
+bit and then fails on another, in the same word or in a different one. Either way two distinct
+bits have failed in the row, and the spare I/O covers one bit only. Any other single-bit fail
+that no must-repair row, spare I/O or entry covers yet becomes a new (row, bit) entry of a table
+with four entries. The exception is a third row on a bit that already has two entries, which
+makes that bit need the spare I/O. The bit's entries are then removed, as is the entry of a row
+that becomes a must-repair row, so every entry is a row that has failed on one bit only and no
+bit has more than two entries. Covered fails are dropped, so a cell that fails in several
+elements takes no more room than one that fails once.
+
+Every must-repair row and the bit that needs the spare I/O belong to every repair of the memory.
+Of the entries, the spare I/O can cover the two of one bit at most, and every other entry needs a
+spare row of its own, so a repairable memory never holds more than four entries. The fails seen
+at any point of the run are part of the final map and are repaired with it, so this holds at
+every point. A fifth entry is recorded as a table overflow, and the memory is unrepairable. So is a memory with a third
+must-repair row or with a second bit that needs the spare I/O. The verdict therefore does not
+depend on the order in which the fails arrive or on how often a cell fails.
+
+At the end of the batch the spare I/O candidates are tried in order: the bit that needs it if
+any, else none, then each bit of the table in table order. For each candidate the must-repair
+rows and the rows of the entries on other bits are counted, and the first candidate that leaves
+at most two rows is taken. The memory is repairable if one is found.
+
+For example, rows 7 and 40 fail on four bits each, one bit in each of their four words, and
+row 90 fails on bit 5 once. Rows 7 and 40 become must-repair rows at their second failing bit,
+their first entries are removed, and the table ends with the entry (90, 5) alone. No spare I/O
+leaves three rows, and bit 5 leaves two, so the repair is rows 7 and 40 and I/O 5.
 
 For every repairable memory of the batch the whole repair register, both row entries and the I/O
 entry, is then replaced with the assignment found. The batch's new repairs are loaded together in
@@ -505,13 +526,43 @@ The analysis takes a few cycles per memory, and the load shifts 33 bits per memo
 so each batch of a BIRA run ends up to a few hundred cycles later than it would without BIRA. A
 run without BIRA takes no extra cycle.
 
-The target is measured on random fail maps of a 4,096-word, 32-bit memory with 4 words per row.
-Each map has ``k`` single-bit fails at uniform random words and bits, ``k`` uniform from 0 to 6.
-With probability 0.25 one bit position also fails in ``r`` random words, ``r`` uniform from 1 to
-8. With probability 0.25 one random word also has two failing bits. The verdict must match an
-exhaustive search over every choice of at most two rows and at most one I/O, and a repairable
-verdict must come with an assignment that covers every fail, on at least 99.5% of 20,000 maps at
-fixed seeds.
+The target is measured on random fail maps of a 4,096-word, 32-bit memory with 4 words per row,
+drawn at fixed seeds from the classes below. The classes take turns in a fixed rotation of eleven
+maps, in which whole columns have one place and every other class two. Each failing word is read
+one to three times in random order among passing reads, and a read can show part of the word's
+failing bits, as the elements of a March test do. A map with more than 256 failing words has one
+read per word. Between a third and a half of the maps must be
+unrepairable, and at least a tenth must hold more than four distinct failing (row, bit) pairs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Fails of one map
+   * - Single cells
+     - 1 to 8 single-bit fails, at uniform cells or, in half of the maps, within three rows and
+       three bits
+   * - Multi-bit words
+     - 1 to 3 words with 2 to 4 failing bits each, adjacent or anywhere in the word, and in half
+       of the maps 1 or 2 single cells
+   * - Row bits
+     - 1 to 3 rows, each failing on 2 to 6 distinct bits, one bit a word over the row's words in
+       turn, and in half of the maps 1 or 2 single cells
+   * - Partial column
+     - one bit failing in 1 to 64 words, consecutive or spread, in half of the maps a second bit in
+       1 to 12 words, and in half of the maps 1 or 2 single cells
+   * - Whole column
+     - one bit failing in every word, in half of the maps 1 to 4 single cells, and in a third of
+       them a second bit in 1 to 8 words
+   * - Mixed
+     - 2 to 4 parts, each with equal odds one of: 1 to 3 single cells, a multi-bit word, a row
+       failing on 2 to 4 bits, a partial column of 1 to 16 words, and a fifth kind that is a whole
+       column one time in four and one single cell otherwise
+
+The verdict must match an exhaustive search over every choice of at most two rows and at most one
+I/O, and a repairable verdict must come with an assignment that covers every fail, on at least
+99.5% of 20,000 maps.
 
 Repair
 ------
