@@ -51,9 +51,10 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The BIRA target's fail-map distribution never fills the table
-     - At most six single-bit fails plus two rows of a failing I/O reach the table, so the 99.5%
-       figure says nothing of the table near full. The directed overflow tests cover that case.
+   * - The BIRA capture invariants are checked in simulation only
+     - The search counts every row of a slice once because the table's rows are distinct and none
+       is a must-repair row. Assertions in ``ol_bira`` check this in the unit and top-level tests,
+       and no formal proof covers the unit.
    * - The power-up reset is the OR of the two reset inputs
      - It can glitch when both inputs change together, and synthesis flags the reset gating.
    * - The multi-bit TCK-to-core crossing relies on its handshake

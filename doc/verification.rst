@@ -368,7 +368,7 @@ The model covers offline runs of one batch, the fail log, the signature, the fau
 repair, fuse words and the exhaustive BIRA search. It does not yet model the following, and tests
 that need them take their expected values from elsewhere or wait:
 
-- the block's own redundancy analysis (must-repair rules and the eight-entry table) and the
+- the block's own redundancy analysis (must-repair rules and the four-entry table) and the
   repair register it loads,
 - the boot run that reloads repair from the fuse box, with ``FUSE_ERR`` for bad records,
 - in-field window runs and the functional read values during them,
@@ -1175,6 +1175,119 @@ fixed.
      - Byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI`` merge as the strobes select, and
        leave other memories' values alone.
      - passing
+
+Unit testbench of the redundancy analysis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ol_bira_tb.sv`` drives ``ol_bira`` directly, in a one-memory build and in a
+sixteen-memory build with the default geometry. It writes each fail map into the reference model
+with ``olm_failmap_add`` and takes the expected verdict and an assignment from
+``olm_bira_exhaustive``. The testbench runs its own search over every spare I/O choice as well,
+and a map on which the two searches differ fails the run. The compares of a map come in random
+order with random gaps. Each failing word is read one to three times, a read can show part of
+the word's failing bits, and passing reads are mixed in. In the batch test the bits above each
+memory's width carry noise.
+
+Every map checks that the verdict matches the exhaustive search, that a repairable verdict comes
+with an assignment that covers every fail and lies inside the memory, and that no repairable
+verdict comes with a table overflow. Any disagreement is an error, which is stricter than the
+99.5% target, because the capture rule claims an exact verdict. With the earlier rule, which made
+a row a must-repair row only for a word with two or more failing bits, ``bira_random`` at seed 1
+agreed on 99.785% of the maps (43 disagreements, all in the row-bits and mixed classes), so the
+target alone would not have caught it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``bira_random``
+     - 20,000 maps of the specification's distribution on memory 0. It prints, with the seed,
+       every class's share of unrepairable maps, of maps with more than four failing (row, bit)
+       pairs, its overflows and its agreement, and fails if the whole is below 99.5% or outside
+       the distribution's bounds.
+     - passing
+   * - ``bira_row_bits``
+     - Rows 7 and 40 failing on four bits across their words with row 90 on bit 5, and its
+       neighbours: a third row on bit 5, a second single bit, a third row with two bits, rows
+       with two bits each and a forced spare I/O, a row failing on the spare I/O's bit and on
+       another, and a two-bit word next to single bits of the same row. Each map runs in twelve
+       orders and none may overflow.
+     - passing
+   * - ``bira_overflow``
+     - Four rows on two bits fill the table and are repairable, a second bit of one of them frees
+       an entry, and a fifth row on a third bit overflows in every order. Must-repair rows that
+       arrive first keep three later single cells out of overflow.
+     - passing
+   * - ``bira_forced_io``
+     - A bit failing in five rows takes the spare I/O next to two must-repair rows, and a second
+       such bit makes the memory unrepairable.
+     - passing
+   * - ``bira_fuse_must3``
+     - Three rows with two-bit words, as a fuse-repaired memory shows with its repair disabled.
+     - passing
+   * - ``bira_batch``
+     - 300 batches of random memories of the sixteen-memory build, fed in parallel, with maps
+       drawn from the classes of ``bira_random`` on every geometry. Memories outside a batch keep
+       their results.
+     - passing
+
+``make test`` (``bira_random``, seed 1) measured the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 18 18 12 16
+
+   * - Class
+     - Maps
+     - Unrepairable
+     - Over four pairs
+     - Overflows
+     - Agreement
+   * - Single cells
+     - 3,637
+     - 33.3%
+     - 39.8%
+     - 912
+     - 100%
+   * - Multi-bit words
+     - 3,637
+     - 40.5%
+     - 73.1%
+     - 2
+     - 100%
+   * - Row bits
+     - 3,636
+     - 40.8%
+     - 84.2%
+     - 10
+     - 100%
+   * - Partial column
+     - 3,636
+     - 36.1%
+     - 93.2%
+     - 60
+     - 100%
+   * - Whole column
+     - 1,818
+     - 33.7%
+     - 100%
+     - 0
+     - 100%
+   * - Mixed
+     - 3,636
+     - 50.8%
+     - 86.4%
+     - 299
+     - 100%
+   * - All
+     - 20,000
+     - 39.7%
+     - 77.6%
+     - 1,283
+     - 100%
 
 Planned tests
 ~~~~~~~~~~~~~
