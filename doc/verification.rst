@@ -1193,7 +1193,7 @@ with an assignment that covers every fail and lies inside the memory, and that n
 verdict comes with a table overflow. Any disagreement is an error, which is stricter than the
 99.5% target, because the capture rule claims an exact verdict. With the earlier rule, which made
 a row a must-repair row only for a word with two or more failing bits, ``bira_random`` at seed 1
-agreed on 99.785% of the maps (43 disagreements, all in the row-bits and mixed classes), so the
+agreed on 99.795% of the maps (41 disagreements, all in the row-bits and mixed classes), so the
 target alone would not have caught it.
 
 .. list-table::
@@ -1248,45 +1248,45 @@ target alone would not have caught it.
      - Agreement
    * - Single cells
      - 3,637
-     - 33.3%
-     - 39.8%
-     - 912
+     - 31.8%
+     - 39.0%
+     - 897
      - 100%
    * - Multi-bit words
      - 3,637
-     - 40.5%
-     - 73.1%
-     - 2
+     - 41.0%
+     - 74.2%
+     - 1
      - 100%
    * - Row bits
      - 3,636
-     - 40.8%
-     - 84.2%
-     - 10
+     - 40.5%
+     - 83.4%
+     - 9
      - 100%
    * - Partial column
      - 3,636
-     - 36.1%
-     - 93.2%
-     - 60
+     - 36.7%
+     - 93.1%
+     - 40
      - 100%
    * - Whole column
      - 1,818
-     - 33.7%
+     - 34.4%
      - 100%
      - 0
      - 100%
    * - Mixed
      - 3,636
-     - 50.8%
-     - 86.4%
-     - 299
+     - 51.3%
+     - 86.3%
+     - 298
      - 100%
    * - All
      - 20,000
      - 39.7%
-     - 77.6%
-     - 1,283
+     - 77.5%
+     - 1,245
      - 100%
 
 Planned tests

@@ -162,7 +162,8 @@ module ol_bira_tb;
     end
   endfunction
 
-  function automatic void add_cell(ref fail_map_t fails, input int word, input int unsigned bit_pos);
+  function automatic void add_cell(ref fail_map_t fails, input int word,
+                                   input int unsigned bit_pos);
     add_fail(fails, word, MAX_DATA_W'(1) << bit_pos);
   endfunction
 
@@ -174,8 +175,8 @@ module ol_bira_tb;
     int unsigned per_row;
     int unsigned rows[3];
     int unsigned bits[3];
-    words = 1 << int'(geom.addr_bits);
-    width = int'(geom.data_width);
+    words   = 1 << int'(geom.addr_bits);
+    width   = int'(geom.data_width);
     per_row = 1 << int'(geom.col_bits);
     foreach (rows[index]) begin
       rows[index] = pick(words / per_row);
@@ -188,6 +189,22 @@ module ol_bira_tb;
         add_cell(fails, int'(pick(words)), pick(width));
       end
     end
+  endfunction
+
+  // A uniform bit position that is not yet set in used
+  function automatic int unsigned pick_free(input bit [MAX_DATA_W-1:0] used,
+                                            input int unsigned width);
+    int unsigned skip;
+    skip = pick(width - $countones(used & ({MAX_DATA_W{1'b1}} >> (MAX_DATA_W - width))));
+    for (int unsigned bit_pos = 0; bit_pos < width; bit_pos++) begin
+      if (!used[bit_pos]) begin
+        if (skip == 0) begin
+          return bit_pos;
+        end
+        skip--;
+      end
+    end
+    return 0;
   endfunction
 
   // Two to four failing bits in one word, adjacent or anywhere in it
@@ -205,8 +222,8 @@ module ol_bira_tb;
         mask[(first+offset)%width] = 1'b1;
       end
     end else begin
-      while ($countones(mask) < count) begin
-        mask[pick(width)] = 1'b1;
+      for (int unsigned index = 0; index < count; index++) begin
+        mask[pick_free(mask, width)] = 1'b1;
       end
     end
     add_fail(fails, int'(pick(1 << int'(geom.addr_bits))), mask);
@@ -227,9 +244,7 @@ module ol_bira_tb;
     first_word = pick(per_row);
     used = '0;
     for (int unsigned index = 0; index < count && index < width; index++) begin
-      do begin
-        bit_pos = pick(width);
-      end while (used[bit_pos]);
+      bit_pos = pick_free(used, width);
       used[bit_pos] = 1'b1;
       add_cell(fails, int'(row * per_row + (first_word + index) % per_row), bit_pos);
     end
@@ -268,6 +283,8 @@ module ol_bira_tb;
                                    input geom_t geom);
     int unsigned width;
     int unsigned column_bit;
+    int unsigned parts;
+    int unsigned part_kind;
     width = int'(geom.data_width);
     column_bit = pick(width);
     fails.delete();
@@ -311,8 +328,10 @@ module ol_bira_tb;
       end
 
       default: begin
-        repeat ($urandom_range(4, 2)) begin
-          unique case (pick(5))
+        parts = $urandom_range(4, 2);
+        for (int unsigned part = 0; part < parts; part++) begin
+          part_kind = pick(5);
+          unique case (part_kind)
             0: add_singles(fails, $urandom_range(3, 1), geom, pick(2) == 0);
             1: add_multi_bit(fails, geom);
             2: add_row_bits(fails, $urandom_range(4, 2), geom);
@@ -539,8 +558,13 @@ module ol_bira_tb;
       if (!covers) begin
         fail($sformatf("%s: assignment %p leaves a fail uncovered", name, got_result));
       end else begin
-        fail($sformatf("%s: verdict %b with overflow %b, exhaustive search %b", name,
-                       got_repairable, got_overflow, expected));
+        fail($sformatf(
+             "%s: verdict %b with overflow %b, exhaustive search %b",
+             name,
+             got_repairable,
+             got_overflow,
+             expected
+             ));
       end
     end
   endtask
@@ -606,9 +630,13 @@ module ol_bira_tb;
   endfunction
 
   function automatic void print_tally(input string label, input tally_t tally);
-    $display("%-16s maps %5d  unrepairable %5.1f%%  over %0d pairs %5.1f%%  overflow %5d  agreement %7.3f%%",
-             label, tally.maps, share(tally.maps - tally.repairable, tally.maps), CAPTURE_ENTRIES,
-             share(tally.over_table, tally.maps), tally.overflows, percent(tally));
+    real unrepairable_share;
+    real wide_share;
+    unrepairable_share = share(tally.maps - tally.repairable, tally.maps);
+    wide_share = share(tally.over_table, tally.maps);
+    $write("%-16s %5d maps  %5.1f%% unrepairable  ", label, tally.maps, unrepairable_share);
+    $display("%5.1f%% over the table  %4d overflows  %7.3f%% agree", wide_share, tally.overflows,
+             percent(tally));
   endfunction
 
   // Random maps of every class, each fed as a March test reads it
@@ -618,7 +646,7 @@ module ol_bira_tb;
     tally_t total;
     map_class_e map_class;
     geom_t geom;
-    geom = GEOM_MIXED[0];
+    geom  = GEOM_MIXED[0];
     total = '{default: 0};
     foreach (tally[index]) begin
       tally[index] = '{default: 0};
@@ -639,9 +667,8 @@ module ol_bira_tb;
       add_tally(total, tally[index]);
     end
     print_tally("all", total);
-    $display("MEASURED bira_agreement=%0.3f maps=%0d disagreements=%0d unrepairable=%0.1f over_table=%0.1f",
-             percent(total), total.maps, total.disagreements,
-             share(total.maps - total.repairable, total.maps), share(total.over_table, total.maps));
+    $display("MEASURED bira_agreement=%0.3f maps=%0d disagreements=%0d", percent(total),
+             total.maps, total.disagreements);
 
     if (percent(total) < AGREEMENT_TARGET) begin
       fail($sformatf("agreement %0.3f%% is below %0.1f%%", percent(total), AGREEMENT_TARGET));
@@ -651,8 +678,9 @@ module ol_bira_tb;
       fail("the share of unrepairable maps is outside a third to a half");
     end
     if (10 * total.over_table < total.maps) begin
-      fail($sformatf("fewer than a tenth of the maps have over %0d failing (row, bit) pairs",
-                     CAPTURE_ENTRIES));
+      fail($sformatf(
+           "fewer than a tenth of the maps have over %0d failing (row, bit) pairs", CAPTURE_ENTRIES
+           ));
     end
   endtask
 
@@ -663,7 +691,7 @@ module ol_bira_tb;
     tally_t  tally;
     repair_t model_result;
     bit      expected;
-    feed_t   feed[$];
+    feed_t   feed         [$];
     feed_t   item;
     tally = '{default: 0};
     expected = model_repairable(fails, 0, model_result);
@@ -688,8 +716,8 @@ module ol_bira_tb;
       check_verdict(fails, 0, $sformatf("%s order %0d", name, order), repairable[0], overflow[0],
                     result[0], tally);
       if (want_overflow >= 0 && overflow[0] !== 1'(want_overflow)) begin
-        fail($sformatf("%s order %0d: overflow %b, expected %0d", name, order, overflow[0],
-                       want_overflow));
+        fail($sformatf(
+             "%s order %0d: overflow %b, expected %0d", name, order, overflow[0], want_overflow));
       end
     end
     $display("%s: repairable %b overflow %b result %p", name, repairable[0], overflow[0],
@@ -949,8 +977,9 @@ module ol_bira_tb;
         end
       end
     end
-    $display("batch: %0d memories in %0d batches, agreement %0.3f%%, disagreements %0d, overflows %0d",
-             tally.maps, rounds, percent(tally), tally.disagreements, tally.overflows);
+    $display("batch: %0d memories in %0d batches, agreement %0.3f%%, disagreements %0d",
+             tally.maps, rounds, percent(tally), tally.disagreements);
+    $display("batch: %0d table overflows", tally.overflows);
   endtask
 
   // Test selection
