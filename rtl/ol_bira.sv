@@ -1,8 +1,8 @@
 // Built-in redundancy analysis
 //
 // Every memory has a capture slice that sorts its fails as the compares arrive. A row takes a
-// spare row as soon as two distinct bits have failed in it, a bit takes the spare I/O when it
-// fails in a third row of the table, and every other fail is kept as a (row, bit) entry of a
+// spare row as soon as two distinct bits have failed in it, a bit takes the spare I/O when a third
+// row outside the must rows fails on it, and every other fail is kept as a (row, bit) entry of a
 // four-entry table. At the end of the run one search engine walks the slices of the run in turn
 // and tries the spare I/O candidates in order, two cycles each, until one leaves at most two rows.
 
