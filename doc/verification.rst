@@ -1188,12 +1188,12 @@ order with random gaps. Each failing word is read one to three times, a read can
 the word's failing bits, and passing reads are mixed in. In the batch test the bits above each
 memory's width carry noise.
 
-Every map checks that the verdict matches the exhaustive search, that a repairable verdict comes
-with an assignment that covers every fail and lies inside the memory, and that no repairable
-verdict comes with a table overflow. Any disagreement is an error, which is stricter than the
-99.5% target, because the capture rule claims an exact verdict. With the earlier rule, which made
-a row a must-repair row only for a word with two or more failing bits, ``bira_random`` at seed 1
-agreed on 99.795% of the maps (41 disagreements, all in the row-bits and mixed classes), so the
+For every map the testbench checks that the verdict matches the exhaustive search, that a repairable
+verdict comes with an assignment that covers every fail and lies inside the memory, and that no
+repairable verdict comes with a table overflow. Any disagreement is an error, which is stricter than
+the 99.5% target, because the capture rule claims an exact verdict. With the earlier rule, which
+made a row a must-repair row only for a word with two or more failing bits, ``bira_random`` at seed
+1 agreed on 99.795% of the maps (41 disagreements, all in the row-bits and mixed classes), so the
 target alone would not have caught it.
 
 .. list-table::
@@ -1214,7 +1214,8 @@ target alone would not have caught it.
        neighbours: a third row on bit 5, a second single bit, a third row with two bits, rows
        with two bits each and a forced spare I/O, a row failing on the spare I/O's bit and on
        another, and a two-bit word next to single bits of the same row. Each map runs in twelve
-       orders and none may overflow.
+       orders, and none overflows except one unrepairable neighbour, whose overflow depends on
+       the order.
      - passing
    * - ``bira_overflow``
      - Four rows on two bits fill the table and are repairable, a second bit of one of them frees
