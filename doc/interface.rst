@@ -357,7 +357,7 @@ either-order bit. A second ROM program, the retention pass, is ``{⇕(w0); ⇕(r
 Before each of its read elements the engine stops, waits until every write has executed, and
 then pauses for ``RET_DELAY`` cycles. RAM programs never pause. A production run with the
 retention option runs the retention pass on each batch after the selected algorithm, and
-``ALG.select = 3`` runs the retention pass alone.
+``ALG.select = 3`` runs the retention pass alone. The retention option adds nothing to such a run, so the pass runs once per batch.
 
 The microcode RAM has two banks of 16 words. ``ALG.select`` picks the ROM (0), RAM bank 0 (1),
 RAM bank 1 (2) or the retention pass (3).
