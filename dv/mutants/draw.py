@@ -5,6 +5,8 @@ Half of the lines come from control logic (assignments inside always_ff and
 always_comb, and if and case conditions) and half from the rest. shuf draws
 them with a random source made from a fixed seed, and each line gets its fault
 from a fixed list of operators. Rows already in the table stay as they are.
+A later draw can be limited to some units, and to the lines that changed since
+a given commit.
 """
 
 import argparse
@@ -143,6 +145,17 @@ def candidates(path, groups):
     return control, other
 
 
+def changed_lines(path, since):
+    # Line numbers of the current file that are new or changed since the commit
+    result = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                            text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def shuffle(items, count, seed):
     # shuf reads its random bits from a file, so the same seed draws the same lines.
     with tempfile.NamedTemporaryFile() as source:
@@ -175,6 +188,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="olivenite-1")
     parser.add_argument("--exclude", nargs="*", default=[], help="units not to draw from")
+    parser.add_argument("--units", nargs="*", help="draw only from these units")
+    parser.add_argument("--since", help="draw only lines changed since this commit")
     args = parser.parse_args()
 
     base = os.path.dirname(args.list)
@@ -182,7 +197,8 @@ def main():
         names = [line.split("//")[0].strip() for line in handle]
     files = [os.path.join(base, name) for name in names
              if name.endswith(".sv") and not name.endswith("_pkg.sv")
-             and os.path.basename(name)[:-3] not in args.exclude]
+             and os.path.basename(name)[:-3] not in args.exclude
+             and (args.units is None or os.path.basename(name)[:-3] in args.units)]
     texts = []
     for name in names:
         if name.endswith(".sv"):
@@ -196,6 +212,10 @@ def main():
     for path in files:
         control, other = candidates(path, groups)
         relative = os.path.relpath(path)
+        if args.since:
+            fresh = changed_lines(relative, args.since)
+            control = [item for item in control if item[0] in fresh]
+            other = [item for item in other if item[0] in fresh]
         for kind, found in (("control", control), ("other", other)):
             for number, code, comment in found:
                 if (relative, (code + comment).strip()) not in taken:
