@@ -856,8 +856,8 @@ by side and took under a minute.
      -
      - Register stages
    * - A restore, from a close at the queue head or the collar's own after a flush, goes at
-       most 3 cycles without a write whatever the functional side requests, and writes its
-       last word within 31 cycles of its start (``a_restore_*``)
+       most 3 cycles without a write whatever the functional side requests, and every word of
+       the window is back in service within 32 cycles of its start (``a_restore_*``)
      - ``ol_collar`` with windows
      - prove (k-induction, depth 6)
      - pass
@@ -880,8 +880,10 @@ the collar jobs, ``a_staged_credit``), in the expectation queue (``a_queue_count
 request in every cycle is ``a_restore_*``. The restore bound follows from three properties that
 the induction proves together: no more than 3 cycles pass between restore writes, the cycles
 of a restore are at most 4 per word written plus the current stall, and the words written plus
-the words still live never exceed 8. The last word is therefore written at most 31 cycles after
-the restore starts.
+the words still live never exceed 8. A restore of a full window therefore takes at most 32
+cycles. A bound of 2 cycles between writes failed the induction only from a state in which the
+first word to restore still waited for its save data. No invariant rules that state out yet,
+so 3 is the proved figure.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
@@ -945,6 +947,31 @@ counterexample.
      - ``a_*_iso_first``
    * - ``ol_rst_ctrl`` drops isolation together with the release
      - ``a_*_release_first``
+
+Mutants
+-------
+
+A mutant is a one-line fault of the RTL that some test must catch. ``dv/mutants/mutants.tsv``
+holds one row per mutant with its unit, file, line, old and new text and the test that is to
+catch it. ``dv/mutants/draw.py`` drew the first thirty lines with ``shuf`` from a fixed seed,
+half of them from control logic (assignments in ``always`` blocks and ``if`` and ``case``
+conditions) and half from the rest, and picked each fault from a fixed list of operators:
+inverted condition, swapped ``==`` and ``!=``, a constant off by one, swapped ``&&`` and ``||``,
+a dropped term, a bit stuck at one and a swapped state name. A later draw only adds rows. It can
+be limited to some units and to the lines changed since a commit, for example::
+
+   python3 dv/mutants/draw.py --count 6 --seed olivenite-2 --units ol_bira --since 54e0b37
+
+``make mutants`` applies each row of a unit listed in ``dv/mutants/units_enabled`` to a copy
+of ``rtl/`` under ``build/mutants`` and runs the row's test in every configuration that the
+test list gives it. First it runs every named test on the unchanged RTL, and stops if one of
+them fails. A row is killed when its test fails by its own check, an assertion (the bound
+formal checkers included) or the testbench's cycle watchdog. A row that survives without a
+waiver fails the target. So does a row that cannot be judged: its line is gone, the copy does
+not build, or the runner's wall-clock time-out ended the test. Such a row leaves the table. A
+line that moved is found by its text if that text is unique in the file, and otherwise its line
+number must be updated. At most two rows may be waived, each with its reason in the status
+column.
 
 Test plan
 ---------
