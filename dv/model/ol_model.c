@@ -1468,3 +1468,86 @@ int olm_fuse_word(int index, int valid_record, int row0_en, int row0, int row1_e
   word1 |= parity << OL_FUSE_W1_PARITY_SHIFT;
   return (int)(index == 0 ? word0 : word1);
 }
+
+/* Instance contexts
+   A testbench with several instances keeps one model state per instance and switches between
+   them. Only the memories in use are copied, so a switch is cheap at small builds. */
+#define MAX_CONTEXTS 4
+
+struct context {
+  struct memory mems[MAX_MEMS];
+  int num_mems;
+  long long retention_delay;
+  unsigned ucode_ram[2][NUM_ELEMS];
+  struct log_entry *fail_log;
+  int log_count;
+  int log_capacity;
+  int bira_rows[SPARE_ROWS];
+  int bira_io;
+};
+
+static struct context *contexts[MAX_CONTEXTS];
+static int context_now;
+
+static void context_save(struct context *saved)
+{
+  memcpy(saved->mems, mems, (size_t)num_mems * sizeof mems[0]);
+  saved->num_mems = num_mems;
+  saved->retention_delay = retention_delay;
+  memcpy(saved->ucode_ram, ucode_ram, sizeof ucode_ram);
+  saved->fail_log = fail_log;
+  saved->log_count = log_count;
+  saved->log_capacity = log_capacity;
+  memcpy(saved->bira_rows, bira_rows, sizeof bira_rows);
+  saved->bira_io = bira_io;
+}
+
+static void context_load(const struct context *saved)
+{
+  memcpy(mems, saved->mems, (size_t)saved->num_mems * sizeof mems[0]);
+  num_mems = saved->num_mems;
+  retention_delay = saved->retention_delay;
+  memcpy(ucode_ram, saved->ucode_ram, sizeof ucode_ram);
+  fail_log = saved->fail_log;
+  log_count = saved->log_count;
+  log_capacity = saved->log_capacity;
+  memcpy(bira_rows, saved->bira_rows, sizeof bira_rows);
+  bira_io = saved->bira_io;
+}
+
+static struct context *context_at(int index)
+{
+  if (contexts[index] == NULL) {
+    contexts[index] = (struct context *)calloc(1, sizeof *contexts[index]);
+    if (contexts[index] != NULL) {
+      contexts[index]->bira_rows[0] = contexts[index]->bira_rows[1] = -1;
+      contexts[index]->bira_io = -1;
+    }
+  }
+  return contexts[index];
+}
+
+/* A context seen for the first time starts empty, as after olm_reset with no memory */
+int olm_select(int index)
+{
+  struct context *leaving;
+  struct context *entering;
+
+  if (index < 0 || index >= MAX_CONTEXTS) {
+    model_error("olm_select: context %d", index);
+    return -1;
+  }
+  if (index == context_now) {
+    return 0;
+  }
+  leaving = context_at(context_now);
+  entering = context_at(index);
+  if (leaving == NULL || entering == NULL) {
+    model_error("olm_select: out of memory");
+    return -1;
+  }
+  context_save(leaving);
+  context_load(entering);
+  context_now = index;
+  return 0;
+}

@@ -56,6 +56,9 @@ int olm_bira_io(void);
 int olm_fuse_word(int index, int valid_record, int row0_en, int row0, int row1_en, int row1,
                   int io_en, int io);
 
+/* Instance contexts */
+int olm_select(int index);
+
 #ifdef __cplusplus
 }
 #endif
