@@ -15,6 +15,7 @@ SDC = syn/ol_mbist.sdc
 # verification
 TB_F = dv/tb/tb.f
 UNIT_DIR = dv/unit
+CHAIN_F = dv/tb/tb_chain.f
 MODEL_C = dv/model/ol_model.c
 TEST_LIST = dv/tests/tests.list
 TEST_TIMEOUT = 300
@@ -44,7 +45,7 @@ include tools/tools.mk
 
 RUNNER = $(PYTHON) dv/tests/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --configs '$(CONFIGS)' --build '$(SIM_BUILD)' --run '$(SIM_RUN)' \
-  --units $(UNIT_DIR) --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)'
+  --units $(UNIT_DIR) --bench $(CHAIN_F) --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)'
 
 LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))

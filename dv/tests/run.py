@@ -2,16 +2,19 @@
 """Run the test list on the simulator in parallel and report each run.
 
 A line of the list reads NAME CONFIG SEED [known REASON], where CONFIG is the
-NUM_MEMS of the top-level build or the name of a unit testbench, and `known`
+NUM_MEMS of the top-level build or the name of another testbench, and `known`
 marks a listed known issue, whose result is reported apart and does not fail
-the suite. Text after # is a comment.
+the suite. Text after # is a comment. Another testbench is a unit testbench
+(NAME.f in the units folder) or one given with --bench, such as the chain of
+four instances. Its top module carries the name of its file list.
 
 The build and run commands come from the Makefile as templates in which
-{rtl}, {config}, {test}, {seed} and {work} are filled in, one pair for the
-top-level testbench and one for the unit testbenches. The build command
-runs once per configuration, and a configuration that does not build starts
-no run. Exit codes: 0 all passed, 1 a run failed, 2 a bad or empty list,
-3 a configuration did not build.
+{rtl}, {config}, {list}, {test}, {seed} and {work} are filled in, one pair
+for the top-level testbench and one for the other testbenches, where {list}
+is the other testbench's file list. The build command runs once per
+configuration, and a configuration that does not build starts no run. Exit
+codes: 0 all passed, 1 a run failed, 2 a bad or empty list, 3 a configuration
+did not build.
 """
 
 import argparse
@@ -28,7 +31,18 @@ PASS_LINE = re.compile(r"^TEST PASSED")
 FAIL_LINE = re.compile(r"^(TEST FAILED|%?Error|ERROR)")
 
 
-def parse_list(path, configs, units):
+def find_benches(units, extra):
+    benches = {}
+    if units and os.path.isdir(units):
+        for name in sorted(os.listdir(units)):
+            if name.endswith(".f"):
+                benches[name[:-2]] = os.path.join(units, name)
+    for path in extra:
+        benches[os.path.splitext(os.path.basename(path))[0]] = path
+    return benches
+
+
+def parse_list(path, configs, benches):
     runs, errors, seen = [], [], set()
     try:
         with open(path) as handle:
@@ -45,9 +59,9 @@ def parse_list(path, configs, units):
             errors.append(f"{where}: expected NAME CONFIG SEED [known REASON]")
             continue
         name, config, seed, rest = words[0], words[1], words[2], words[3:]
-        if config not in configs and not (units and os.path.isfile(os.path.join(units, config + ".f"))):
+        if config not in configs and config not in benches:
             errors.append(f"{where}: configuration {config} is neither one of {' '.join(configs)}"
-                          " nor a unit testbench")
+                          " nor a testbench of its own")
         if not seed.isdigit():
             errors.append(f"{where}: seed {seed} is not a number")
         if rest and (rest[0] != "known" or len(rest) < 2):
@@ -118,6 +132,8 @@ def main():
     parser.add_argument("--out", required=True, help="folder for work and logs")
     parser.add_argument("--configs", default="1 16")
     parser.add_argument("--units", help="folder of the unit testbenches' file lists")
+    parser.add_argument("--bench", action="append", default=[],
+                        help="file list of a further testbench, run like a unit testbench")
     parser.add_argument("--unit-build", help="build command template of a unit testbench")
     parser.add_argument("--unit-run", help="run command template of a unit testbench")
     parser.add_argument("--only", help="run only the lines of this test")
@@ -125,7 +141,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=300, help="seconds per build or run")
     args = parser.parse_args()
 
-    runs, errors = parse_list(args.list, args.configs.split(), args.units)
+    benches = find_benches(args.units, args.bench)
+    missing = [path for path in args.bench if not os.path.isfile(path)]
+    if missing:
+        print(f"testbench file list not found: {' '.join(missing)}", file=sys.stderr)
+        return 2
+    runs, errors = parse_list(args.list, args.configs.split(), benches)
     if errors:
         print("\n".join(errors), file=sys.stderr)
         return 2
@@ -152,7 +173,8 @@ def main():
             work = os.path.join(args.out, f"c{config}")
             os.makedirs(work, exist_ok=True)
             template = args.unit_build if config in unit_configs else args.build
-            command = fill(template, {"rtl": rtl, "config": config, "work": work})
+            command = fill(template, {"rtl": rtl, "config": config, "work": work,
+                                      "list": benches.get(config, "")})
             builds[config] = pool.submit(execute, command, os.path.join(work, "build.log"), args.timeout)
         for config, build in builds.items():
             problem, _ = build.result()
@@ -163,7 +185,8 @@ def main():
     for run in runs:
         work = os.path.join(args.out, f"c{run['config']}")
         template = args.unit_run if run["config"] in unit_configs else args.run
-        run["command"] = fill(template, dict(run, rtl=rtl, work=work))
+        run["command"] = fill(template, dict(run, rtl=rtl, work=work,
+                                             list=benches.get(run["config"], "")))
         run["log"] = os.path.join(work, f"{run['test']}.s{run['seed']}.log")
         if run["config"] in broken:
             run["problem"], run["seconds"] = "not built", 0.0
