@@ -1955,6 +1955,7 @@ task automatic run_test(string name);
     "boot_rst_during_load": test_boot_rst_during_load();
     "retention_drf": test_retention_drf();
     "bira_existing_repair": test_bira_existing_repair();
+    "bira_runs_random": test_bira_runs_random();
     "offline_cm_time": test_offline_cm_time();
     default: begin
       if (name.len() > 6 && name.substr(0, 5) == "fault_")
