@@ -22,9 +22,6 @@ Features not yet built
      - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
        the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
        and passes but is not part of ``make ci``.
-   * - The four-instance JTAG chain at the top level
-     - The TAP was run in a chain of four instances only in a bench outside the test suite. No
-       committed test runs four instances of ``ol_mbist``.
 
 Tests planned from the window models
 ------------------------------------
@@ -83,6 +80,12 @@ Failing tests
        pending) clear when it is read right after the commit, although the shadow differs from
        the active copy. The run itself executes exactly 10n operations and matches the model.
        The cause is not yet found.
+   * - ``bira_runs_random`` (both configurations, marked ``known`` in the test list)
+     - The first map (rows 7 and 40 failing on four distinct bits each, row 90 failing on bit 5)
+       is reported unrepairable with a table overflow. Exhaustive search repairs it with both
+       spare rows on rows 7 and 40 and the spare I/O on bit 5. The capture rule puts one table
+       entry per (row, bit) for single-bit fails, so the nine entries overflow the table. Maps
+       of the rows class that resemble it fail in the same way.
 
 Mutants not yet caught
 ----------------------

@@ -73,6 +73,10 @@ entries by operation and then by memory.
    * - ``olm_reg(name)``
      - A register address by its header name without ``OL_REG_``. Indexed registers are written
        ``MEM_CFG(3)`` or ``MEM_CFG[3]``. An unknown name gives ``0xFFFFFFFF``.
+   * - ``olm_select(index)``
+     - Switch to the model state of instance 0 to 3 of the chain testbench. Every state holds
+       all of the above. State 0 is the one in use at start, and a state selected for the first
+       time is empty, as after ``olm_reset`` with no memory.
 
 A bad argument also prints a line starting with ``error:`` on the standard error, which the test
 runner counts as a failure.
@@ -925,6 +929,32 @@ We checked that the checks can fail by breaking the testbench on purpose: a faul
 into the macros but not into the model, a preloaded word that differs between the two models,
 and a backdoor write behind the scoreboard each failed the run at once.
 
+Four instances on one JTAG chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chip has four instances of ``ol_mbist`` on one JTAG chain, and the chain testbench
+(``dv/tb/tb_chain.sv``) builds that chain. Each instance sits in ``dv/tb/ol_tb_node.sv`` with
+everything the top-level testbench gives one instance: its own APB master, macro models, fuse
+box, functional traffic, scoreboards and register tasks. TDO of instance ``i`` drives TDI of
+instance ``i + 1``, and ``strap_i`` is the instance number. A TDO that is not enabled reads as
+1, as a pull-up on the board would give. TCK runs at 16 MHz. Every instance has ``NUM_MEMS`` = 2
+to keep the build and the runs short, so memory 0 (4,096 words of 32 bits) carries the long runs
+and memory 1 (256 words of 8 bits) the short ones.
+
+The chain host loads all four instruction registers in one 16-bit scan. An access puts ACCESS
+in the instance it addresses and BYPASS in the others, so its data scan is 46 + 3 = 49 bits long.
+Bit 0 of a scan reaches instance 3 first, because it sits next to TDO.
+
+The reference model keeps one state per instance, and ``olm_select`` switches between them. An
+instance selects its own state at the start of each stretch of model calls. Two such stretches
+must not overlap in simulation time, so steps that call the model across clock edges (setup,
+fault lists, preloads and microcode writes) run one instance after the other. A prediction
+that holds no timing control can run at any time, which lets the runs of different instances
+overlap.
+
+The test list names the configuration ``tb_chain``. The runner builds it once like a unit
+testbench, with the file list ``dv/tb/tb_chain.f`` and ``tb_chain`` as top module.
+
 Tests
 ~~~~~
 
@@ -1018,6 +1048,22 @@ fixed.
      - ``retention.faults`` with the retention pass alone (short pause passes, long pause fails
        with the logged records of the case file), then March C- with the retention option.
      - passing
+   * - ``bira_runs_random``
+     - 1, 16
+     - Twelve fail maps per seed on memory 0 (six in the 16-memory build), each a list of stuck-at
+       cells written to a fault list at run time (in ``build/`` unless ``+scratch=DIR`` names
+       another folder). The first map has rows 7 and 40 failing on four distinct bits, one per word,
+       and row 90 failing on bit 5. The others come in turn from six classes: single cells, words
+       with several failing bits, rows failing on a different bit in each word, partial I/O columns,
+       9 to 14 fails in distinct rows on distinct bits, and mixtures. Every map gets a BIRA run
+       (March C- on every sixth map, else w0, r0 w1, r1), and a repairable map then gets a retest
+       with the loaded repair that must pass. The verdict and record are checked against the model,
+       the repairable bit against the exhaustive search, the overflow bit on the distinct-fails
+       class, and the repair interrupt. ``REPAIR_W0`` and ``REPAIR_W1`` must form a valid record
+       that covers every failing cell and matches the repair outputs, or keep the old repair after
+       an unrepairable map. The test prints per class how many maps were repairable, overflowed and
+       agreed.
+     - failing: the first map is reported unrepairable with a table overflow (listed as known)
    * - ``bira_existing_repair``
      - 1, 16
      - ``bira.faults`` under a fuse repair that hides two of its fails. The BIRA run sees every
@@ -1175,6 +1221,38 @@ fixed.
      - Byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI`` merge as the strobes select, and
        leave other memories' values alone.
      - passing
+   * - ``chain_idcode``
+     - ``tb_chain``
+     - After power-up, the four IDCODEs in one 128-bit scan, each with its own strap, followed by
+       the bits shifted in. A 16-bit instruction chain that captures ``0101`` in every TAP and a
+       4-bit BYPASS chain. The same after ``trst_ni`` of all four, and after ``trst_ni`` of each
+       alone, which selects IDCODE there and leaves the other three in BYPASS.
+     - passing
+   * - ``chain_access``
+     - ``tb_chain``
+     - Forty random writes and reads through the chain, each to one instance with the other
+       three in BYPASS: data through the TAP and APB alike, polls that repeat the result,
+       refused accesses with the error flag, and no change in the other instances. Then a
+       logged run on every instance, whose fail FIFOs are popped in random order through the
+       chain. Each pop takes exactly one entry, checked against the model's log.
+     - passing
+   * - ``chain_concurrent_runs``
+     - ``tb_chain``
+     - An in-field run of memory 1 on one instance under 50% traffic, started over APB, and
+       while it runs an offline March C- of memory 0 with ``sa0.faults`` on another instance,
+       started by a TAP write of ``CMD``. Both results against the model, the fail verdict also
+       read through the chain, no refused or slow functional request, and every functional read
+       of the four instances checked.
+     - passing
+   * - ``chain_reset_one``
+     - ``tb_chain``
+     - ``rst_ni`` of one instance from the middle of a TAP write until after its capture, while
+       another instance runs March C- of memory 0. The capture shows not-ready with the reset
+       flag, the write is lost, the configuration reads its reset values and the next access
+       works. Then ``trst_ni`` of one instance during six ``FIFO_POP`` reads, either before or
+       after the Update-DR. The pop is lost before the Update-DR, and after it exactly one
+       entry goes. The other instances keep their registers and their run throughout.
+     - passing
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -1182,8 +1260,6 @@ Planned tests
 Most of these need features that the specification describes and that are not built yet: soft
 repair in operation and the repair window for a memory in service. The in-field tests that need
 neither are planned cases that the in-field tests above do not yet reach.
-``bira_random_maps`` needs fault lists written at run time, and the unit testbench of the
-analysis covers the random maps meanwhile.
 
 .. list-table::
    :header-rows: 1
@@ -1214,9 +1290,6 @@ analysis covers the random maps meanwhile.
    * - ``sw_repair_window``
      - A free-row software repair of a memory in service under traffic: the window opens over
        the row's block, the data moves into the spare row and every read stays correct.
-   * - ``bira_random_maps``
-     - Random fail maps of the specification's distribution through BIRA runs, verdict against
-       the model's exhaustive search and assignment applied to the map.
 
 Not covered yet: the TAP overrun flag (at 16 MHz a second access cannot arrive while one is in
 flight), ``SW_REPAIR`` refused while a repair is busy (busy only on the repair window path), an
