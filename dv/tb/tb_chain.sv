@@ -12,7 +12,6 @@ module tb_chain #(
 
   // Clocks
   logic clk = 1'b0;
-  realtime tck_phase;
 
   initial forever begin
     #(CLK_LOW) clk = 1'b1;
