@@ -955,6 +955,10 @@ overlap.
 The test list names the configuration ``tb_chain``. The runner builds it once like a unit
 testbench, with the file list ``dv/tb/tb_chain.f`` and ``tb_chain`` as top module.
 
+We checked that the chain checks can fail by breaking the testbench on purpose: two straps
+swapped in the expected IDCODEs, a FIFO pop cut by ``trst_ni`` after its Update-DR left
+uncounted, and one cut before it counted each failed the run.
+
 Tests
 ~~~~~
 

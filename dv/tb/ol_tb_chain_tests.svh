@@ -94,12 +94,7 @@ task automatic test_chain_access();
       chain_poll(node, result);
       if (result.rdata != data) tb_fail($sformatf("instance %0d: a poll changed the data", node));
     end
-    case (node)
-      0: node0.plain[index] = value;
-      1: node1.plain[index] = value;
-      2: node2.plain[index] = value;
-      default: node3.plain[index] = value;
-    endcase
+    `ON_NODE(node, plain[index] = value)
     if ($urandom_range(3) == 0) chain_write(node, node0.ra("STATUS"), $urandom, 1'b1);
     if ($urandom_range(3) == 0) chain_read(node, 12'h050, data, 1'b1);
     if (i % 8 == 7) check_all_plain($sformatf("after access %0d", i));
@@ -113,10 +108,7 @@ task automatic test_chain_access();
   node3.fill_fifo();
   forever begin
     int left[$];
-    if (node0.fifo_left() > 0) left.push_back(0);
-    if (node1.fifo_left() > 0) left.push_back(1);
-    if (node2.fifo_left() > 0) left.push_back(2);
-    if (node3.fifo_left() > 0) left.push_back(3);
+    for (int n = 0; n < NODES; n++) if (fifo_left_of(n) > 0) left.push_back(n);
     if (left.size() == 0) break;
     `ON_NODE(left[$urandom_range(left.size() - 1)], pop_through_chain())
   end
@@ -150,12 +142,7 @@ task automatic test_chain_concurrent_runs();
     begin
       `ON_NODE(offline, predict_offline())
       chain_write(offline, node0.ra("CMD"), CMD_RUN_PROD | (1 << CMD_GROUP_SHIFT));
-      case (infield)
-        0: tb_check(node0.irq_done_rise < 0, "in-field run ended before the offline start");
-        1: tb_check(node1.irq_done_rise < 0, "in-field run ended before the offline start");
-        2: tb_check(node2.irq_done_rise < 0, "in-field run ended before the offline start");
-        default: tb_check(node3.irq_done_rise < 0, "in-field run ended before the offline start");
-      endcase
+      tb_check(done_rise_of(infield) < 0, "in-field run ended before the offline start");
       `ON_NODE(offline, finish_offline(0))
       chain_read(offline, node0.ra("VERDICT_LO"), data);
       tb_check(data[3:0] == VERDICT_FAIL,
@@ -229,15 +216,8 @@ task automatic test_chain_reset_one();
   `ON_NODE(node, fill_fifo())
   for (int i = 0; i < 6; i++) begin
     bit after_update;
-    int left;
     after_update = i % 2;
-    case (node)
-      0: left = node0.fifo_left();
-      1: left = node1.fifo_left();
-      2: left = node2.fifo_left();
-      default: left = node3.fifo_left();
-    endcase
-    if (left == 0) break;
+    if (fifo_left_of(node) == 0) break;
     host.target(node);
     fork
       host.access_scan(node, ol_jtag_driver::access_word(1'b1, 1'b0, 12'(node0.ra("FIFO_POP")),
@@ -264,17 +244,7 @@ task automatic test_chain_reset_one();
                                                     "after trst_ni before the Update-DR"))
     `ON_NODE(node, pop_through_chain())
   end
-  forever begin
-    int left;
-    case (node)
-      0: left = node0.fifo_left();
-      1: left = node1.fifo_left();
-      2: left = node2.fifo_left();
-      default: left = node3.fifo_left();
-    endcase
-    if (left == 0) break;
-    `ON_NODE(node, pop_through_chain())
-  end
+  while (fifo_left_of(node) > 0) `ON_NODE(node, pop_through_chain())
   `ON_NODE(node, pop_through_chain())
   `ON_NODE(node, finish_fifo())
   check_all_plain("after trst_ni of one instance");

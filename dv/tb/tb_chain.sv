@@ -320,6 +320,24 @@ module tb_chain #(
     for (int n = 0; n < NODES; n++) `ON_NODE(n, check_plain(what))
   endtask
 
+  function automatic int fifo_left_of(int node);
+    case (node)
+      0: return node0.fifo_left();
+      1: return node1.fifo_left();
+      2: return node2.fifo_left();
+      default: return node3.fifo_left();
+    endcase
+  endfunction
+
+  function automatic longint done_rise_of(int node);
+    case (node)
+      0: return node0.irq_done_rise;
+      1: return node1.irq_done_rise;
+      2: return node2.irq_done_rise;
+      default: return node3.irq_done_rise;
+    endcase
+  endfunction
+
   function automatic int other_node(int node);
     int pick;
     do pick = $urandom_range(NODES - 1); while (pick == node);
