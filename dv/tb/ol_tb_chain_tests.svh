@@ -30,26 +30,27 @@ task automatic test_chain_idcode();
   for (int n = 0; n < NODES; n++) begin
     bit data[$];
     bit out[$];
+    int offset;
     `ON_NODE(n, set_trst(1'b0))
     #($urandom_range(1, 3) * TCK_PERIOD_MIN);
     `ON_NODE(n, set_trst(1'b1))
     host.leave_reset();
 
-    // the reset instance puts its 32-bit IDCODE between three BYPASS bits
+    // the reset instance shows its IDCODE, the other three stay in BYPASS
     for (int b = 0; b < 32 + NODES - 1; b++) data.push_back(1'b0);
     host.scan(1'b0, data, out);
-    for (int k = 0; k < NODES; k++) begin
-      int offset;
-      offset = (k > n) ? NODES - 1 - k : -1;
+    offset = 0;
+    for (int k = NODES - 1; k >= 0; k--) begin
       if (k == n) begin
         bit [31:0] idcode;
-        for (int b = 0; b < 32; b++) idcode[b] = out[NODES - 1 - n + b];
+        for (int b = 0; b < 32; b++) idcode[b] = out[offset + b];
         if (idcode !== idcode_of(n))
           tb_fail($sformatf("IDCODE of instance %0d is 0x%08h after its own trst_ni", n, idcode));
+        offset += 32;
       end else begin
-        if (k < n) offset = NODES - 2 - k + 32;
         if (out[offset] !== 1'b0)
           tb_fail($sformatf("instance %0d left BYPASS when instance %0d saw trst_ni", k, n));
+        offset++;
       end
     end
     host.reset_all();
