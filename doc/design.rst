@@ -122,6 +122,11 @@ and then for ``RET_DELAY`` more cycles. With the retention option the scheduler 
 retention pass on the same batch after the selected algorithm, without a new ``run_start_o``, so
 the records and the signature cover both passes. ``read_retire_o`` pulses for every compared read of the run.
 
+The engine sets the ``retention`` field of every op it issues from the retention program, whether
+that program runs as the retention option or is selected alone. The field rides in the
+expectation with the element and step, so ``cmp_t``, the first-fail record and the FIFO entry
+all carry it, and software reads it as ``FF_INFO`` bit 22 and ``FIFO_POP`` bit 19.
+
 Repair chain
 ------------
 
@@ -143,6 +148,16 @@ Redundancy analysis
 and result therefore always belong to its last BIRA run, and a run without BIRA leaves them
 alone. MISR mode counts as no BIRA here, because raw reads carry no fail and the analysis would
 clear every repair.
+
+Each memory has its own capture slice, which takes a compare in one cycle from the fail mask, the
+row and the slice's registers alone. A slice holds two must-repair rows with a flag for a third,
+the spare I/O bit with a conflict flag, four (row, bit) entries and the overflow flag. A fail
+matches its row and bit against every entry in parallel. A row that is in the table on another
+bit becomes a must-repair row and loses its entry in the same cycle, so the table rows are
+distinct and none is a must-repair row. The search relies on this and counts the rows of a
+candidate without comparing them. Assertions in the slice check it, together with the limit of
+two entries per bit. The search takes three cycles per memory plus two for each candidate, and
+there are at most five candidates, so a memory takes at most 13 cycles.
 
 At the end of a batch's last pass, where a run without BIRA would take the verdicts, the scheduler
 goes to ``ST_ANALYZE`` and pulses ``analyze_i``. The engine has ended and every comparator of the
