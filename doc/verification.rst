@@ -1067,7 +1067,7 @@ fixed.
        that covers every failing cell and matches the repair outputs, or keep the old repair after
        an unrepairable map. The test prints per class how many maps were repairable, overflowed and
        agreed.
-     - failing: the first map is reported unrepairable with a table overflow (listed as known)
+     - passing
    * - ``bira_existing_repair``
      - 1, 16
      - ``bira.faults`` under a fuse repair that hides two of its fails. The BIRA run sees every
