@@ -351,8 +351,8 @@ Model self-test
 specification and the March algorithm article: the ROM words, register addresses, fuse words and
 parity, every fault kind under March C- and under a read-write-read RAM program, backgrounds,
 row-fast order, the signature, repair and faults in the spares, retention pauses, the order of
-effects within one write, the fault-list checks and the exhaustive search on hand-made maps. It
-also runs every case file. It is built with any C99 compiler and takes the case folder as its
+effects within one write, the fault-list checks, the exhaustive search on hand-made maps and the
+separation of the instance states. It also runs every case file. It is built with any C99 compiler and takes the case folder as its
 argument, for example:
 
 .. code-block:: sh

@@ -769,6 +769,37 @@ static void test_bira(void)
   expect_pass("bira.faults repaired", 0);
 }
 
+/* Instance contexts: a fault and a log in one state are not seen from another */
+static void test_contexts(void)
+{
+  setup_default();
+  load_text("0 sa1 5.3\n");
+  march_cm(1);
+  expect("context 0 log count", olm_log_count(), 3);
+
+  expect("select context 1", olm_select(1), 0);
+  expect("context 1 starts empty", olm_log_count(), 0);
+  setup_default();
+  olm_poke(0, 7, 0x1234);
+  expect("context 1 poke", olm_peek(0, 7), 0x1234);
+  march_cm(1);
+  expect_pass("context 1 without the fault", 0);
+
+  expect("select context 0", olm_select(0), 0);
+  expect("context 0 keeps its verdict", olm_verdict(0), OL_VERDICT_FAIL);
+  expect("context 0 keeps its log", olm_log_count(), 3);
+  expect_log("context 0 after a switch", 0, 5, 1, 0, 0x8);
+
+  expect("select context 1 again", olm_select(1), 0);
+  expect_pass("context 1 after a switch", 0);
+  expect("context 1 log count", olm_log_count(), 0);
+
+  errors_begin();
+  expect("context 4", olm_select(4), -1);
+  errors_end("context beyond the four reported");
+  olm_select(0);
+}
+
 int main(int argc, char **argv)
 {
   const char *tmp = getenv("TMPDIR");
@@ -797,6 +828,7 @@ int main(int argc, char **argv)
   test_cases();
   test_mixed();
   test_bira();
+  test_contexts();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
