@@ -111,7 +111,8 @@ COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
 
 coverage:
 	@mkdir -p $(BUILD)/coverage
-	$(PYTHON) dv/coverage/run.py --rtl $(RTL_F) --tb $(TB_F) --units $(UNIT_DIR) --model $(MODEL_C) \
+	$(PYTHON) dv/coverage/run.py --rtl $(RTL_F) --tb $(TB_F) --units $(UNIT_DIR) --bench $(CHAIN_F) \
+	  --model $(MODEL_C) \
 	  --config-file $(COVERAGE_CONFIG) --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --known-issues doc/known_issues.rst --target $(COVERAGE_TARGET) --jobs $(JOBS) \
 	  --timeout $(COVERAGE_TIMEOUT) --verilator $(VERILATOR) --flags "$(COVERAGE_FLAGS)" \
@@ -136,16 +137,19 @@ $(MODEL_RUNS): model-%:
 
 # Formal proofs
 # Every job runs even when another fails. A job passes only if its log ends in PASS, so an
-# error, a time-out or an undecided proof fails the target.
+# error, a time-out or an undecided proof fails the target. An induction job runs two solvers,
+# so half as many jobs as cores run at once, and each job file allows 1200 s.
+FORMAL_PARALLEL := $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
 formal:
 	@command -v $(SBY) >/dev/null || { echo "$(SBY) is not on PATH"; exit 1; }
 	@test -n "$(FORMAL_JOBS)" || { echo "no job in dv/formal"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(JOBS) -I {} $(SHELL) -c \
+	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I {} $(SHELL) -c \
 	  'name=$$(basename {} .sby); start=$$(date +%s); \
 	   $(SBY) -f -d $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; \
 	   status=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -n 1 | cut -c7-); \
-	   printf "%-20s %-8s %4ss\n" $$name "$${status:-ERROR}" $$(( $$(date +%s) - start ))' \
+	   printf "%-24s %-8s %4ss\n" $$name "$${status:-ERROR}" $$(( $$(date +%s) - start ))' \
 	  | sort | tee $(BUILD)/formal/summary.txt
 	@if grep -q -v ' PASS ' $(BUILD)/formal/summary.txt; then \
 	  echo "failed: $$(grep -v ' PASS ' $(BUILD)/formal/summary.txt | cut -d ' ' -f 1 | xargs)"; exit 1; \

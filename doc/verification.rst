@@ -723,8 +723,9 @@ a last bit still run to element 15.
 Results
 ~~~~~~~
 
-Times are wall-clock times of one job alone on eight cores. ``make formal`` runs the jobs side
-by side and took under a minute.
+Times are wall-clock times of one job alone on eight cores. ``make formal`` runs half as many
+jobs side by side as there are cores, because an induction job runs two solvers, and every job
+file allows 1200 s. On a loaded machine the collar and engine jobs took up to three minutes.
 
 .. list-table::
    :header-rows: 1
@@ -951,6 +952,10 @@ counterexample.
      - ``a_*_iso_first``
    * - ``ol_rst_ctrl`` drops isolation together with the release
      - ``a_*_release_first``
+   * - ``ol_collar`` loads the queue head from two entries past the one dequeued
+     - ``a_order_access`` (16 cycles of bounded checking)
+   * - ``ol_collar`` steals the port only after four blocked cycles
+     - ``a_restore_stall`` (16 cycles of bounded checking)
 
 Mutants
 -------

@@ -80,10 +80,12 @@ def build(config, args, build_jobs):
     work = os.path.join(args.out, f"c{config}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
+    benches = {os.path.splitext(os.path.basename(path))[0]: path for path in args.bench}
     if config.isdigit():
         top, sources, params = "tb", ["-F", args.tb], [f"-GNUM_MEMS={config}"]
     else:
-        top, sources, params = config, ["-F", os.path.join(args.units, config + ".f")], []
+        path = benches.get(config, os.path.join(args.units, config + ".f"))
+        top, sources, params = config, ["-F", path], []
     command = [args.verilator] + shlex.split(args.flags) + [
         "--top-module", top, "--Mdir", work, "-o", "sim", "-j", str(build_jobs),
         args.config_file, "-F", args.rtl] + sources + [args.model] + params
@@ -148,6 +150,8 @@ def main():
     parser.add_argument("--rtl", required=True, help="RTL file list")
     parser.add_argument("--tb", required=True, help="file list of the top-level testbench")
     parser.add_argument("--units", required=True, help="folder of the unit testbenches' lists")
+    parser.add_argument("--bench", action="append", default=[],
+                        help="file list of a further testbench, named like its top module")
     parser.add_argument("--model", required=True, help="C reference model")
     parser.add_argument("--config-file", required=True, help="Verilator configuration file")
     parser.add_argument("--exclusions", required=True)
@@ -194,8 +198,8 @@ def main():
     failed = []
     for run in done:
         verdict = "PASS" if run["problem"] is None else ("KNOWN" if run["known"] else "FAIL")
-        print(f"{verdict} {run['test']} {run['config']} seed={run['seed']} ({run['seconds']:.0f} s)"
-              + (f": {run['problem']}" if run["problem"] else ""))
+        print(f"{verdict} {run['test']} {run['config']} seed={run['seed']} "
+              f"({run['seconds']:.0f} s)" + (f": {run['problem']}" if run["problem"] else ""))
         if run["problem"] and not run["known"]:
             failed.append(run)
     data = [run["data"] for run in done if os.path.isfile(run["data"])]
@@ -294,7 +298,8 @@ def main():
         print(f"coverage: {len(failed)} runs failed: " +
               " ".join(f"{run['test']}/{run['config']}/{run['seed']}" for run in failed))
         status = 1
-    print(f"coverage: {len(done)} runs, {time.monotonic() - started:.0f} s, report in {report_path}")
+    print(f"coverage: {len(done)} runs, {time.monotonic() - started:.0f} s, "
+          f"report in {report_path}")
     return status
 
 

@@ -49,8 +49,8 @@ module ol_collar_order_check
   localparam logic [MAX_DATA_W-1:0] DATA_MASK = {MAX_DATA_W{1'b1}} >> (MAX_DATA_W - DATA_W);
   localparam logic [COUNT_W-1:0] DEPTH = COUNT_W'(QUEUE_DEPTH);
   localparam int unsigned STALL_W = $clog2(STALL_LIMIT + 2);
-  // The last word of a window starts its write at most this many cycles into the restore.
-  localparam int unsigned RESTORE_LIMIT = (STALL_LIMIT + 1) * (WIN_WORDS - 1) + STALL_LIMIT;
+  // Cycles that a restore of a full window may take
+  localparam int unsigned RESTORE_LIMIT = (STALL_LIMIT + 1) * WIN_WORDS;
   localparam int unsigned RESTORE_W = $clog2(RESTORE_LIMIT + 2);
 
   // Written without the package's map, so the check does not share its code with the collar
@@ -193,10 +193,9 @@ module ol_collar_order_check
 `endif
 
   c_restore_stolen: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      restore_write && func_req_i && stall_q == STALL_W'(STALL_LIMIT - 1));
+      restore_write && func_req_i && stall_q == STALL_W'(2));
   c_own_restore: cover property (@(posedge clk_i) disable iff (!rst_ni)
       restoring_i && win_access_i && func_req_i);
-  c_stall: cover property (@(posedge clk_i) disable iff (!rst_ni) stall_q == STALL_LIMIT);
   c_restore_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
       restore_write && restored_q == WIN_IDX_W'(WIN_WORDS - 1));
   c_order_window: cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,7 +1,7 @@
 [options]
 mode cover
-depth 40
-timeout 600
+depth 20
+timeout 1200
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 mode prove
 multiclock on
-timeout 300
+timeout 1200
 
 [engines]
 abc pdr

@@ -2,7 +2,7 @@
 mode cover
 depth 30
 multiclock on
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc yices
