@@ -953,7 +953,7 @@ counterexample.
    * - ``ol_rst_ctrl`` drops isolation together with the release
      - ``a_*_release_first``
    * - ``ol_collar`` loads the queue head from two entries past the one dequeued
-     - ``a_order_access`` (16 cycles of bounded checking)
+     - ``a_order_access`` (24 cycles of bounded checking)
    * - ``ol_collar`` steals the port only after four blocked cycles
      - ``a_restore_stall`` (16 cycles of bounded checking)
 
