@@ -209,7 +209,8 @@ def main():
 
     # builds
     configs = sorted({run["config"] for run in runs})
-    build_jobs = max(1, args.jobs // len(configs))
+    # Each build may use every core, because their compile phases rarely meet.
+    build_jobs = args.jobs
     broken = set()
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for config, problem, seconds in pool.map(lambda c: build(c, args, build_jobs), configs):
