@@ -957,6 +957,77 @@ counterexample.
    * - ``ol_collar`` steals the port only after four blocked cycles
      - ``a_restore_stall`` (16 cycles of bounded checking)
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` and reports every cover point.
+The simulator counts no line or branch coverage, so the target builds the testbenches with
+Verilator instead. ``dv/coverage/run.py`` builds each testbench of ``dv/coverage/coverage.list``
+once: the top-level testbench at ``NUM_MEMS`` 16, the three unit testbenches and the chain of
+four instances. Every run of the list then starts the build of its testbench with ``+test=``
+and ``+seed=``, and with ``+verilator+rand+reset+2`` so that registers and memories start from
+values drawn from the seed. A run passes as it does in the simulator, by its ``TEST PASSED``
+line and no error.
+
+The list holds every test of ``dv/tests/tests.list`` once, at ``NUM_MEMS`` 16 or on its own
+testbench, with the seed of its first line there. The one-memory build is left out. Its RTL is
+the same code at a smaller size, and a second top-level build would add its whole build time.
+
+``verilator_coverage`` merges the runs' data into ``build/coverage/merged.dat`` and writes
+annotated sources to ``build/coverage/annotated``. The script reads the merged file and folds
+all instances of a module together: a line counts as hit when any block that contains it ran
+in any instance, and a branch is each arm of an ``if`` or ``case`` that Verilator counts. The
+testbenches, models and bound checkers are excluded in ``dv/coverage/ol_coverage.vlt``, so
+the figures are of ``rtl/`` only. Lines whose text is listed in ``dv/coverage/exclusions.tsv``
+leave the counts, each with its reason. The target is 90% of lines and 90% of branches in every
+file and in total. A figure below it must be named in ``doc/known_issues.rst``, or the target
+fails. A missing tool, a failed build or run, or a line of the merged file that the script
+cannot read also fails it. The report ends with every cover statement, the ``OL_COVER``
+properties of the RTL and the cover statements of the bound checkers, as hit or missed. The
+testbenches have no covergroups.
+
+Build time
+~~~~~~~~~~
+
+The full Verilator build of the top-level testbench took about twenty minutes before this
+target existed. We tried the following on the 16-memory build. The machine was heavily loaded
+by other jobs during these runs (load average above 100 on eight cores), so the times are long
+and only the sizes compare well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Result
+   * - Default build with ``-O0`` for the C++ compiler, line and user coverage
+     - Verilator wrote a C++ file of 67 MB whose 882,117 lines are a single function, the
+       initial block that runs the tests. Every task and function of the testbench was inlined
+       at each call, for example the failure report 6,278 times. The compiler had used 4
+       minutes of CPU and 5 GB after 22 minutes and was stopped. ``--output-split`` splits
+       files and so leaves this function whole. ``--output-split-cfuncs`` was not tried.
+   * - ``no_inline -task`` in a configuration file
+     - Refused by Verilator 5.052 ("Unsupported: no_inline for tasks").
+   * - ``public -module "tb" -task "*"``
+     - Refused, because the pattern also takes the DPI imports of the testbench.
+   * - ``public`` by name for every task and function of ``tb`` and every function of
+       ``ol_tb_pkg``, which keeps them out of line
+     - BUILD_RESULT
+   * - ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, ``-O1`` for Verilator and
+       ``--x-assign unique --x-initial unique``
+     - OPT_RESULT
+   * - One build per configuration shared by every test through ``+test=``
+     - The testbench already chose its test at run time, so every run of a build reuses it.
+   * - The unit testbenches with the same options
+     - 186 s (``ol_march_tb``) to 401 s (``ol_bira_tb``) under the same load.
+
+The ``--debug`` internal error seen before was not met, because the target does not use
+``--debug``.
+
+Results
+~~~~~~~
+
+RESULTS_TABLE
+
 Mutants
 -------
 
