@@ -92,7 +92,6 @@ module ol_sched
 );
 
   localparam logic [MAX_MEMS-1:0] MEMS_USED = {MAX_MEMS{1'b1}} >> (MAX_MEMS - NUM_MEMS);
-  localparam int unsigned RESYNC_W = $clog2(RESYNC_CYCLES + 1);
 
   // The first-fail record and the signature are registered after the comparator, so the
   // verdict is taken this many cycles after the last expectation has left the queue.
@@ -131,30 +130,8 @@ module ol_sched
     return index;
   endfunction
 
-  // Collar view
-  logic [MAX_MEMS-1:0] mode_claimed;
-  logic [MAX_MEMS-1:0] mode_dirty;
-  logic [MAX_MEMS-1:0] owned;
-  logic [MAX_MEMS-1:0] test_idle;
-  logic [MAX_MEMS-1:0] loaded;
-  logic [MAX_MEMS-1:0] refused;
-
-  always_comb begin
-    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      mode_claimed[mem] = MEMS_USED[mem] & (collar_stat_i[mem].mode == CM_CLAIMED);
-      mode_dirty[mem] = MEMS_USED[mem] & (collar_stat_i[mem].mode == CM_DIRTY);
-      owned[mem] = mode_claimed[mem] & collar_stat_i[mem].owned;
-      test_idle[mem] = collar_stat_i[mem].test_idle | ~MEMS_USED[mem];
-      loaded[mem] = collar_stat_i[mem].repair_loaded | ~MEMS_USED[mem];
-      refused[mem] = MEMS_USED[mem] & collar_stat_i[mem].refused;
-    end
-  end
-
   // Registers
   state_e state_d, state_q;
-  logic [RESYNC_W-1:0] resync_cnt_q;
-  logic                ready_q;
-  logic                boot_want_q;
   logic pend_prod_d, pend_prod_q;
   logic pend_infield_d, pend_infield_q;
   logic [GROUP_W-1:0] pend_group_d, pend_group_q;
@@ -172,10 +149,8 @@ module ol_sched
   logic [MAX_MEMS-1:0] bypass_d, bypass_q;
   logic [MAX_MEMS-1:0] run_mask_d, run_mask_q;
   verdict_e [MAX_MEMS-1:0] verdict_d, verdict_q;
-  mem_state_e [MAX_MEMS-1:0] mem_state_d, mem_state_q;
   logic [MAX_MEMS-1:0] claim_d, claim_q;
   logic [MAX_MEMS-1:0] finish_d, finish_q;
-  logic [MAX_MEMS-1:0] release_d, release_q;
   march_run_t march_run_d, march_run_q;
   logic march_start_d, march_start_q;
   logic march_abort_d, march_abort_q;
@@ -192,39 +167,39 @@ module ol_sched
   logic [MAX_MEMS-1:0] bira_overflow_d, bira_overflow_q;
   logic infield_start_d, infield_start_q;
 
-  // Resynchronization after either reset
-  // After a collar reset the count starts one cycle after the release. An op issued in the last
-  // cycle before the reset is still on the test bus in the cycle after it, and the comparators
-  // must not see it during the resynchronization.
-  logic mem_up_q;
-  logic resync_last;
-  logic need_boot;
+  // Collar status, resynchronization and collar controls
+  logic [MAX_MEMS-1:0] mode_claimed;
+  logic [MAX_MEMS-1:0] owned;
+  logic                resync_last;
+  logic                ready;
+  logic                need_boot;
+  logic                boot_want;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resync_cnt_q <= RESYNC_W'(RESYNC_CYCLES);
-      mem_up_q <= 1'b1;
-      ready_q <= 1'b0;
-      boot_want_q <= 1'b0;
-    end else begin
-      mem_up_q <= mem_rst_ni;
-      if (!mem_rst_ni) begin
-        resync_cnt_q <= RESYNC_W'(RESYNC_CYCLES);
-      end else if (resync_o) begin
-        resync_cnt_q <= resync_cnt_q - 1'b1;
-      end
-      if (!mem_rst_ni || resync_cnt_q != '0) begin
-        ready_q <= 1'b0;
-      end else if (&test_idle && mode_claimed == '0) begin
-        ready_q <= 1'b1;
-      end
-      boot_want_q <= need_boot;
-    end
-  end
-
-  assign resync_o = mem_up_q && resync_cnt_q != '0;
-  assign resync_last = resync_o && resync_cnt_q == RESYNC_W'(1);
-  assign need_boot = (~loaded & MEMS_USED) != '0;
+  ol_sched_collars #(
+      .NUM_MEMS(NUM_MEMS)
+  ) u_collars (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mem_rst_ni    (mem_rst_ni),
+      .collar_stat_i (collar_stat_i),
+      .collar_ctrl_o (collar_ctrl_o),
+      .claim_i       (claim_q),
+      .claim_next_i  (claim_d),
+      .finish_i      (finish_q),
+      .bypass_i      (bypass_q),
+      .batch_i       (batch_q),
+      .release_i     (release_i),
+      .infield_mem_i (infield_mem_i),
+      .mode_claimed_o(mode_claimed),
+      .owned_o       (owned),
+      .refused_o     (func_refused_o),
+      .resync_o      (resync_o),
+      .resync_last_o (resync_last),
+      .ready_o       (ready),
+      .need_boot_o   (need_boot),
+      .boot_want_o   (boot_want),
+      .mem_state_o   (mem_state_o)
+  );
 
   // Batch fit
   // The fit is registered, so each state that uses it is preceded by one that offers the same
@@ -358,7 +333,7 @@ module ol_sched
 
     unique case (state_q)
       ST_IDLE: begin
-        if (ready_q && !march_busy_i && !boot_busy_i) begin
+        if (ready && !march_busy_i && !boot_busy_i) begin
           if (need_boot) begin
             state_d = ST_BOOT;
           end else if (pend_prod_q && !abort_i && !bira_busy_i) begin
@@ -652,32 +627,6 @@ module ol_sched
     end
   end
 
-  // Release of dirty memories outside the batch
-  assign release_d = release_i & mode_dirty & ~batch_q & ~claim_d;
-
-  // Memory state
-  always_comb begin
-    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      if (!MEMS_USED[mem]) begin
-        mem_state_d[mem] = MS_SERVICE;
-      end else if (finish_q[mem]) begin
-        mem_state_d[mem] = MS_DIRTY;
-      end else if (batch_q[mem]) begin
-        mem_state_d[mem] = owned[mem] ? MS_OFFLINE : MS_CLAIMED;
-      end else if (infield_mem_i[mem]) begin
-        mem_state_d[mem] = MS_WINDOW;
-      end else if (mode_claimed[mem]) begin
-        mem_state_d[mem] = MS_CLAIMED;
-      end else if (mode_dirty[mem] && !release_q[mem]) begin
-        mem_state_d[mem] = MS_DIRTY;
-      end else if (!loaded[mem]) begin
-        mem_state_d[mem] = MS_REPAIRING;
-      end else begin
-        mem_state_d[mem] = MS_SERVICE;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
@@ -698,10 +647,8 @@ module ol_sched
       bypass_q <= '0;
       run_mask_q <= '0;
       verdict_q <= {MAX_MEMS{VERDICT_NONE}};
-      mem_state_q <= {MAX_MEMS{MS_SERVICE}};
       claim_q <= '0;
       finish_q <= '0;
-      release_q <= '0;
       march_run_q <= '0;
       march_start_q <= 1'b0;
       march_abort_q <= 1'b0;
@@ -736,10 +683,8 @@ module ol_sched
       bypass_q <= bypass_d;
       run_mask_q <= run_mask_d;
       verdict_q <= verdict_d;
-      mem_state_q <= mem_state_d;
       claim_q <= claim_d;
       finish_q <= finish_d;
-      release_q <= release_d;
       march_run_q <= march_run_d;
       march_start_q <= march_start_d;
       march_abort_q <= march_abort_d;
@@ -771,16 +716,6 @@ module ol_sched
   end
 
   always_comb begin
-    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      collar_ctrl_o[mem].claim = claim_q[mem];
-      collar_ctrl_o[mem].finish = finish_q[mem];
-      collar_ctrl_o[mem].release_svc = release_q[mem];
-      collar_ctrl_o[mem].resync = resync_o & MEMS_USED[mem];
-      collar_ctrl_o[mem].repair_bypass = bypass_q[mem];
-    end
-  end
-
-  always_comb begin
     unique case (state_q)
       ST_IDLE: run_type_o = RUN_NONE;
       ST_BOOT: run_type_o = RUN_BOOT;
@@ -790,11 +725,9 @@ module ol_sched
   end
 
   assign run_active_o = state_q != ST_IDLE;
-  assign run_pending_o = {pend_infield_q, pend_prod_q, boot_want_q};
+  assign run_pending_o = {pend_infield_q, pend_prod_q, boot_want};
   assign cmd_refused_o = cmd_refused_q;
   assign verdict_o = verdict_q;
-  assign mem_state_o = mem_state_q;
-  assign func_refused_o = refused;
   assign boot_req_o = state_q == ST_BOOT;
   // The retention pass is no new run start, so the first-fail records, the signatures and the
   // fail FIFO carry over from the batch's first pass.
@@ -851,8 +784,6 @@ module ol_sched
   endfunction
 
   logic [MAX_MEMS-1:0] claim_vec;
-  logic [MAX_MEMS-1:0] finish_vec;
-  logic [MAX_MEMS-1:0] release_vec;
 
   // Candidates and fit inputs of the state that takes the registered fit
   logic [MAX_MEMS-1:0] fit_cand_now;
@@ -864,21 +795,15 @@ module ol_sched
 
   always_comb begin
     for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      claim_vec[mem]   = collar_ctrl_o[mem].claim;
-      finish_vec[mem]  = collar_ctrl_o[mem].finish;
-      release_vec[mem] = collar_ctrl_o[mem].release_svc;
+      claim_vec[mem] = collar_ctrl_o[mem].claim;
     end
   end
 
   // A collar reset leaves credits out until the resynchronization reloads them, so the budget
   // is checked once the collars are back and idle.
-  `OL_ASSERT(a_budget, !ready_q || !mem_rst_ni || weight_sum(inflight_i & MEMS_USED, cfg_i.weight
+  `OL_ASSERT(a_budget, !ready || !mem_rst_ni || weight_sum(inflight_i & MEMS_USED, cfg_i.weight
              ) <= int'(cfg_i.budget), clk_i, rst_ni)
-  `OL_ASSERT(a_claim_mode, (claim_vec & (mode_claimed | ~MEMS_USED)) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_claim_in_run, claim_vec != '0 |-> run_type_o == RUN_PROD, clk_i, rst_ni)
-  `OL_ASSERT(a_finish_not_dirty, (finish_vec & (mode_dirty | ~MEMS_USED)) == '0, clk_i, rst_ni)
-  `OL_ASSERT(a_release_dirty, (release_vec & ~mode_dirty) == '0 && (release_vec & batch_q) == '0,
-             clk_i, rst_ni)
   `OL_ASSERT(a_start_owned, march_start_o |-> (march_run_o.mask & ~owned) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_start_ready, march_start_o |-> !march_busy_i && !boot_busy_i && !resync_o, clk_i,
              rst_ni)
@@ -899,7 +824,6 @@ module ol_sched
   `OL_ASSERT(a_fail_with_done, fail_event_o |-> done_event_o, clk_i, rst_ni)
   `OL_ASSERT(a_refused_on_start, cmd_refused_o |-> $past(cmd_i.start), clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
-  `OL_ASSERT_KNOWN(a_known_ctrl, collar_ctrl_o, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_march, {march_start_o, march_abort_o, march_hold_o, march_mask_we_o},
                    clk_i, rst_ni)
   `OL_ASSERT(a_retention_opt, retention_pass_q |-> run_opt_q.retention, clk_i, rst_ni)
