@@ -68,6 +68,8 @@ module ol_apb
     input  repair_t     [MAX_MEMS-1:0] repair_image_i,
     input  logic        [MAX_MEMS-1:0] fuse_error_i,
     input  bira_stat_t  [MAX_MEMS-1:0] bira_status_i,
+    input  logic        [MAX_MEMS-1:0] soft_repaired_i,
+    input  logic        [MAX_MEMS-1:0] soft_exhausted_i,
 
     // Interrupts
     input  logic done_event_i,
@@ -490,6 +492,8 @@ module ol_apb
       .misr_i          (misr_i),
       .repair_image_i  (repair_image_i),
       .bira_status_i   (bira_status_i),
+      .soft_repaired_i (soft_repaired_i),
+      .soft_exhausted_i(soft_exhausted_i),
       .mem_status_o    (mem_status_word),
       .ff_info_o       (ff_info_word),
       .ff_expected_o   (ff_expected),

@@ -25,6 +25,8 @@ module ol_apb_view
     input logic        [MAX_MEMS-1:0][MAX_DATA_W-1:0] misr_i,
     input repair_t     [MAX_MEMS-1:0]                 repair_image_i,
     input bira_stat_t  [MAX_MEMS-1:0]                 bira_status_i,
+    input logic        [MAX_MEMS-1:0]                 soft_repaired_i,
+    input logic        [MAX_MEMS-1:0]                 soft_exhausted_i,
 
     // Words of the selected memory
     output logic [REG_DATA_W-1:0] mem_status_o,
@@ -75,6 +77,8 @@ module ol_apb_view
     mem_status_o[11] = bira.analysed;
     mem_status_o[12] = bira.repairable;
     mem_status_o[13] = bira.overflow;
+    mem_status_o[14] = soft_repaired_i[mem_sel_i];
+    mem_status_o[15] = soft_exhausted_i[mem_sel_i];
 
     ff_info_o = '0;
     ff_info_o[MAX_ADDR_W-1:0] = first_fail.addr;

@@ -83,6 +83,7 @@ module ol_collar
   typedef struct packed {
     logic window;
     logic open;
+    logic row;
     logic slide;
     logic close;
     logic indexed;
@@ -92,7 +93,7 @@ module ol_collar
   } head_flags_t;
 
   function automatic logic is_window_cmd(input op_kind_e kind);
-    return kind inside {OP_WIN_OPEN, OP_WIN_SLIDE, OP_WIN_CLOSE};
+    return kind inside {OP_WIN_OPEN, OP_ROW_OPEN, OP_WIN_SLIDE, OP_WIN_CLOSE};
   endfunction
 
   function automatic logic is_indexed(input op_kind_e kind);
@@ -102,7 +103,8 @@ module ol_collar
   function automatic head_flags_t decode_head(input op_kind_e kind, input logic in_range);
     head_flags_t flags;
     flags.window = is_window_cmd(kind);
-    flags.open = (kind == OP_WIN_OPEN);
+    flags.open = (kind == OP_WIN_OPEN) | (kind == OP_ROW_OPEN);
+    flags.row = (kind == OP_ROW_OPEN);
     flags.slide = (kind == OP_WIN_SLIDE);
     flags.close = (kind == OP_WIN_CLOSE);
     flags.indexed = is_indexed(kind);
@@ -233,13 +235,15 @@ module ol_collar
   // Window part
   ol_collar_window #(
       .ADDR_W(ADDR_W),
-      .DATA_W(DATA_W)
+      .DATA_W(DATA_W),
+      .COL_W (COL_W)
   ) u_window (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
       .head_valid_i  (head_valid),
       .head_open_i   (head_flags_q.open),
+      .head_row_i    (head_flags_q.row),
       .head_slide_i  (head_flags_q.slide),
       .head_close_i  (head_flags_q.close),
       .head_addr_i   (head_q.addr[ADDR_W-1:0]),

@@ -1,8 +1,9 @@
 // In-field window of the memory collar: word states, shadow buffer and save and restore accesses.
 // A window command at the queue head is expanded into one macro access per step, which the collar
 // issues when the port is free. Each of the eight words keeps its state and physical address, and
-// the shadow entry of a redirected word is its master copy. When the queue is flushed with a
-// window open we restore the redirected words on our own, in ascending order.
+// the shadow entry of a redirected word is its master copy. A row open saves only the words of one
+// row, for a repair of that row. When the queue is flushed with a window open we restore the
+// redirected words on our own, in ascending order.
 
 `include "ol_assert.svh"
 
@@ -10,7 +11,8 @@ module ol_collar_window
   import ol_pkg::*;
 #(
     parameter int unsigned ADDR_W = 12,
-    parameter int unsigned DATA_W = 32
+    parameter int unsigned DATA_W = 32,
+    parameter int unsigned COL_W = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,6 +21,7 @@ module ol_collar_window
     // Queue head
     input  logic              head_valid_i,
     input  logic              head_open_i,
+    input  logic              head_row_i,
     input  logic              head_slide_i,
     input  logic              head_close_i,
     input  logic [ADDR_W-1:0] head_addr_i,
@@ -55,6 +58,7 @@ module ol_collar_window
   localparam int unsigned BASE_W = ADDR_W - BASE_LSB;
   localparam logic [WIN_IDX_W-1:0] STEP_LAST = WIN_IDX_W'(WIN_WORDS - 1);
   localparam logic [WIN_IDX_W-1:0] SLIDE_LAST_RESTORE = WIN_IDX_W'(WIN_SLIDE - 1);
+  localparam logic [WIN_IDX_W-1:0] ROW_LAST = WIN_IDX_W'((1 << COL_W) - 1);
 
   typedef enum logic [1:0] {
     WS_SERVICE = 2'd0,
@@ -154,7 +158,7 @@ module ol_collar_window
     if (head_open_i) begin
       cmd_save  = 1'b1;
       cmd_entry = step_addr[WIN_IDX_W-1:0];
-      cmd_last  = (step_q == STEP_LAST);
+      cmd_last  = (step_q == (head_row_i ? ROW_LAST : STEP_LAST));
     end else if (head_slide_i) begin
       cmd_save  = (step_q > SLIDE_LAST_RESTORE);
       cmd_entry = step_addr[WIN_IDX_W-1:0];
@@ -298,8 +302,11 @@ module ol_collar_window
 
   // Window commands
   `OL_ASSERT(a_open_closed, head_cmd && head_open_i && step_q == '0 |-> !open_o, clk_i, rst_ni)
-  `OL_ASSERT(a_open_aligned, head_cmd && head_open_i |-> head_addr_i[BASE_LSB-1:0] == '0 &&
-             int'(head_addr_i) + WIN_WORDS <= WORDS, clk_i, rst_ni)
+  `OL_ASSERT(a_open_aligned, head_cmd && head_open_i && !head_row_i |->
+             head_addr_i[BASE_LSB-1:0] == '0 && int'(head_addr_i) + WIN_WORDS <= WORDS, clk_i,
+             rst_ni)
+  `OL_ASSERT(a_row_open_aligned, head_cmd && head_open_i && head_row_i |->
+             (head_addr_i & ADDR_W'(ROW_LAST)) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_slide_open, head_cmd && head_slide_i |-> open_o, clk_i, rst_ni)
   `OL_ASSERT(a_slide_in_range, head_cmd && head_slide_i && step_q == '0 |->
              int'({base_q, BASE_LSB'(0)}) + WIN_WORDS + WIN_SLIDE <= WORDS, clk_i, rst_ni)

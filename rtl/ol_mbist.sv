@@ -144,6 +144,8 @@ module ol_mbist
   repair_t [MAX_MEMS-1:0]              repair_image;
   logic [MAX_MEMS-1:0]                 fuse_error;
   bira_stat_t [MAX_MEMS-1:0]           bira_status;
+  logic [MAX_MEMS-1:0]                 soft_repaired;
+  logic [MAX_MEMS-1:0]                 soft_exhausted;
   logic                                done_event;
   logic                                fail_event;
   logic                                repair_event;
@@ -202,6 +204,8 @@ module ol_mbist
     .repair_image_i     (repair_image),
     .fuse_error_i       (fuse_error),
     .bira_status_i      (bira_status),
+    .soft_repaired_i    (soft_repaired),
+    .soft_exhausted_i   (soft_exhausted),
     .done_event_i       (done_event),
     .fail_event_i       (fail_event),
     .repair_event_i     (repair_event),
@@ -258,6 +262,10 @@ module ol_mbist
   logic [MAX_MEMS-1:0]         bira_load_mask;
   logic                        bira_load_done;
   logic                        bira_unrepairable;
+  logic                        image_valid;
+  row_req_t                    svc_req;
+  logic                        svc_grant;
+  cmp_t [MAX_MEMS-1:0]         cmp;
 
   ol_sched #(
     .NUM_MEMS (NUM_MEMS),
@@ -303,6 +311,9 @@ module ol_mbist
     .boot_req_o           (boot_req),
     .boot_busy_i          (boot_busy),
     .boot_done_i          (boot_done),
+    .image_valid_i        (image_valid),
+    .svc_pending_i        (svc_req.valid),
+    .svc_grant_o          (svc_grant),
     .bira_start_o         (bira_start),
     .bira_analyze_o       (bira_analyze),
     .bira_busy_i          (bira_busy),
@@ -339,6 +350,12 @@ module ol_mbist
   test_op_t            inj_op;
   logic                inj_ready;
   logic [MAX_MEMS-1:0] resp_fence;
+  row_req_t            row_req;
+  logic                row_svc;
+  logic                row_done;
+  row_result_e         row_result;
+  logic                svc_done;
+  logic                soft_repair_event;
 
   ol_online #(
     .NUM_MEMS (NUM_MEMS),
@@ -373,7 +390,18 @@ module ol_mbist
     .inj_ready_i          (inj_ready),
     .op_i                 (op_issue),
     .fence_i              (resp_fence),
-    .resp_idle_i          (resp_idle)
+    .resp_idle_i          (resp_idle),
+    .cmp_i                (cmp),
+    .row_req_o            (row_req),
+    .row_svc_o            (row_svc),
+    .row_done_i           (row_done),
+    .row_result_i         (row_result),
+    .svc_req_i            (svc_req),
+    .svc_grant_i          (svc_grant),
+    .svc_done_o           (svc_done),
+    .soft_repaired_o      (soft_repaired),
+    .soft_exhausted_o     (soft_exhausted),
+    .repair_event_o       (soft_repair_event)
   );
 
   // The walk drives the engine and the records while it is busy, the scheduler otherwise
@@ -431,7 +459,7 @@ module ol_mbist
     .alg_i          (march_run.alg),
     .delay_i        (cfg.retention_delay),
     .abort_i        (march_abort),
-    .busy_i         (march_busy),
+    .busy_i         (march_busy & ~infield_busy),
     .element_i      (march_element),
     .credits_home_i (march_credits_home),
     .op_valid_i     (op_issue.valid),
@@ -440,7 +468,6 @@ module ol_mbist
   );
 
   // Per-memory path: request stages, collar, return stages, comparator
-  cmp_t [MAX_MEMS-1:0] cmp;
   logic [MAX_MEMS:0]   chain_link;
   chain_ctrl_t         chain_ctrl;
   logic [MAX_MEMS-1:0] chain_update;
@@ -633,7 +660,8 @@ module ol_mbist
   end
 
   ol_repair #(
-    .NUM_MEMS (NUM_MEMS)
+    .NUM_MEMS (NUM_MEMS),
+    .GEOM     (GEOM)
   ) u_repair (
     .clk_i         (clk_i),
     .rst_ni        (ctrl_rst_n),
@@ -649,11 +677,18 @@ module ol_mbist
     .bira_mask_i   (bira_load_mask),
     .bira_result_i (bira_result),
     .bira_done_o   (bira_load_done),
+    .row_req_i     (row_req),
+    .row_svc_i     (row_svc),
+    .row_done_o    (row_done),
+    .row_result_o  (row_result),
+    .svc_req_o     (svc_req),
+    .svc_done_i    (svc_done),
     .chain_o       (chain_ctrl),
     .chain_data_i  (chain_link[MAX_MEMS]),
     .chain_update_o (chain_update),
     .fuse_error_o  (fuse_error),
     .image_o       (repair_image),
+    .image_valid_o (image_valid),
     .sw_repair_i   (sw_repair),
     .sw_status_o   (sw_repair_status),
     .mem_busy_i    (run_mask & {MAX_MEMS{run_active}}),
@@ -662,6 +697,6 @@ module ol_mbist
   );
 
   assign chain_link[0] = chain_ctrl.data;
-  assign repair_event = repair_exhausted | bira_unrepairable;
+  assign repair_event = repair_exhausted | bira_unrepairable | soft_repair_event;
 
 endmodule

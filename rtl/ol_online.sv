@@ -3,7 +3,10 @@
 // every window with the engine while the collar keeps serving functional traffic. Window commands
 // and fences enter through the engine's injection port while the engine is idle, and a slide or
 // close waits for the window's fence beat and an idle comparator, so every compare of a window
-// has reached the records before its words go back to service.
+// has reached the records before its words go back to service. With soft repair on, the failing
+// rows of a window get spare rows from the repair controller while they are still redirected, and
+// the window runs once more. Software repairs of memories in service run here too, as repair
+// windows over one row, at a window boundary or with no run at all.
 
 `include "ol_assert.svh"
 
@@ -49,14 +52,29 @@ module ol_online
     input  test_op_t   op_i,
 
     // Comparators
-    input logic [MAX_MEMS-1:0] fence_i,
-    input logic [MAX_MEMS-1:0] resp_idle_i
+    input logic        [MAX_MEMS-1:0] fence_i,
+    input logic        [MAX_MEMS-1:0] resp_idle_i,
+    input cmp_t        [MAX_MEMS-1:0] cmp_i,
+
+    // Repair controller
+    output row_req_t                   row_req_o,
+    output logic                       row_svc_o,
+    input  logic                       row_done_i,
+    input  row_result_e                row_result_i,
+    input  row_req_t                   svc_req_i,
+    input  logic                       svc_grant_i,
+    output logic                       svc_done_o,
+    output logic        [MAX_MEMS-1:0] soft_repaired_o,
+    output logic        [MAX_MEMS-1:0] soft_exhausted_o,
+    output logic                       repair_event_o
 );
 
   localparam logic [MAX_MEMS-1:0] MEMS_USED = {MAX_MEMS{1'b1}} >> (MAX_MEMS - NUM_MEMS);
   localparam logic [MAX_ADDR_W-1:0] WIN_SPAN = MAX_ADDR_W'(WIN_WORDS - 1);
 
-  typedef enum logic [3:0] {
+  localparam int unsigned ROWS_W = WIN_WORDS / 2;
+
+  typedef enum logic [4:0] {
     OL_IDLE,
     OL_SELECT,
     OL_OPEN,
@@ -70,8 +88,24 @@ module ol_online
     OL_APPLY,
     OL_REOPEN,
     OL_VERDICT,
-    OL_END
+    OL_END,
+    OL_BOUNDARY,
+    OL_REPAIR,
+    OL_SVC_ROW,
+    SV_OPEN,
+    SV_FENCE,
+    SV_WAIT,
+    SV_UPDATE,
+    SV_CLOSE,
+    SV_CLOSING
   } state_e;
+
+  // Where the walk goes on after a repair window
+  typedef enum logic [1:0] {
+    SVC_TO_IDLE,
+    SVC_TO_BOUNDARY,
+    SVC_TO_REOPEN
+  } svc_return_e;
 
   // Base of a memory's last window: its word count less the window size
   function automatic logic [MAX_ADDR_W-1:0] last_base(input logic [MEM_IDX_W-1:0] mem);
@@ -83,6 +117,17 @@ module ol_online
       end
     end
     return base;
+  endfunction
+
+  function automatic logic [1:0] col_bits(input logic [MEM_IDX_W-1:0] mem);
+    logic [1:0] bits;
+    bits = '0;
+    for (int unsigned idx = 0; idx < NUM_MEMS; idx++) begin
+      if (MEM_IDX_W'(idx) == mem) begin
+        bits = GEOM[idx].col_bits;
+      end
+    end
+    return bits;
   endfunction
 
   // Group and budget view
@@ -110,6 +155,16 @@ module ol_online
   alg_sel_e alg_d, alg_q;
   bg_e background_d, background_q;
   logic either_down_d, either_down_q;
+  logic [ROWS_W-1:0] fail_rows_d, fail_rows_q;
+  logic rerun_d, rerun_q;
+  logic taken_d, taken_q;
+  logic [MAX_MEMS-1:0] repaired_d, repaired_q;
+  logic [MAX_MEMS-1:0] exhausted_d, exhausted_q;
+  logic repair_event_d, repair_event_q;
+  svc_return_e svc_return_d, svc_return_q;
+  logic svc_close_d, svc_close_q;
+  logic svc_inside_d, svc_inside_q;
+  logic svc_landed_d, svc_landed_q;
 
   logic [MAX_MEMS-1:0] mem_mask;
   logic                mem_in_group;
@@ -123,23 +178,74 @@ module ol_online
   assign last_window = base_q == last_base(mem_q);
   assign abort_now = abort_i || abort_q;
 
+  // Rows of the window, and the software request's row
+  logic [           1:0] mem_col_bits;
+  logic [MAX_ADDR_W-1:0] fail_offset;
+  logic [    ROWS_W-1:0] fail_row_bit;
+  logic [    ROWS_W-1:0] next_row_bit;
+  logic [MAX_ROW_W-1:0] next_row;
+  logic [MAX_ADDR_W-1:0] svc_addr;
+  logic [MAX_ADDR_W-1:0] svc_offset;
+  logic                  svc_same_mem;
+  logic                  svc_in_window;
+  logic                  svc_leaving;
+  logic [  MAX_MEMS-1:0] svc_mask;
+  logic                  svc_state;
+
+  assign mem_col_bits = col_bits(mem_q);
+  assign fail_offset = (cmp_i[mem_q].addr - base_q) >> mem_col_bits;
+  assign fail_row_bit = ROWS_W'(1) << fail_offset[1:0];
+  assign next_row_bit = fail_rows_q & -fail_rows_q;
+
+  always_comb begin
+    next_row = MAX_ROW_W'(base_q >> mem_col_bits);
+    for (int unsigned offset = 0; offset < ROWS_W; offset++) begin
+      if (next_row_bit[offset]) begin
+        next_row = next_row + MAX_ROW_W'(offset);
+      end
+    end
+  end
+
+  assign svc_addr = MAX_ADDR_W'(svc_req_i.row) << col_bits(svc_req_i.mem);
+  assign svc_offset = svc_addr - base_q;
+  assign svc_same_mem = svc_req_i.mem == mem_q;
+  assign svc_in_window = svc_same_mem && svc_addr >= base_q && svc_offset < MAX_ADDR_W'(WIN_WORDS);
+  assign svc_leaving = svc_offset < MAX_ADDR_W'(WIN_SLIDE);
+  assign svc_mask = MAX_MEMS'(1) << svc_req_i.mem;
+  assign svc_state = state_q inside {SV_OPEN, SV_FENCE, SV_WAIT, SV_UPDATE, SV_CLOSE, SV_CLOSING};
+
   // Window command toward the engine
   always_comb begin
     inj_op_o = '0;
     inj_op_o.valid = 1'b1;
-    inj_op_o.index = base_q;
+    inj_op_o.index = svc_state ? svc_addr : base_q;
     inj_op_o.addr_mode = ADDR_COL_FAST;
-    inj_op_o.mask = mem_mask;
+    inj_op_o.mask = svc_state ? svc_mask : mem_mask;
     unique case (state_q)
       OL_OPEN: inj_op_o.kind = OP_WIN_OPEN;
       OL_SLIDE: inj_op_o.kind = OP_WIN_SLIDE;
-      OL_CLOSE: inj_op_o.kind = OP_WIN_CLOSE;
+      OL_CLOSE, SV_CLOSE: inj_op_o.kind = OP_WIN_CLOSE;
+      SV_OPEN: inj_op_o.kind = OP_ROW_OPEN;
       default: inj_op_o.kind = OP_FENCE;
     endcase
   end
 
-  assign inj_valid_o = (state_q inside {OL_OPEN, OL_FENCE, OL_CLOSE}) ||
-      (state_q == OL_SLIDE && !abort_now);
+  assign inj_valid_o = (state_q inside {OL_OPEN, OL_FENCE, OL_CLOSE, SV_OPEN, SV_FENCE, SV_CLOSE})
+      || (state_q == OL_SLIDE && !abort_now);
+
+  // Row repairs toward the repair controller
+  always_comb begin
+    row_req_o = '0;
+    row_svc_o = 1'b0;
+    if (state_q == OL_REPAIR) begin
+      row_req_o.valid = 1'b1;
+      row_req_o.mem = mem_q;
+      row_req_o.row = next_row;
+    end else if (state_q inside {OL_SVC_ROW, SV_UPDATE}) begin
+      row_req_o = svc_req_i;
+      row_svc_o = 1'b1;
+    end
+  end
 
   // Walk
   always_comb begin
@@ -148,7 +254,7 @@ module ol_online
     base_d = base_q;
     first_d = first_q;
     open_d = open_q;
-    fence_seen_d = fence_seen_q | fence_i[mem_q];
+    fence_seen_d = fence_seen_q | (svc_state ? fence_i[svc_req_i.mem] : fence_i[mem_q]);
     abort_d = abort_q;
     cancel_d = cancel_q;
     reopen_d = reopen_q;
@@ -156,6 +262,17 @@ module ol_online
     alg_d = alg_q;
     background_d = background_q;
     either_down_d = either_down_q;
+    fail_rows_d = fail_rows_q;
+    rerun_d = rerun_q;
+    taken_d = taken_q;
+    repaired_d = repaired_q;
+    exhausted_d = exhausted_q;
+    repair_event_d = 1'b0;
+    svc_return_d = svc_return_q;
+    svc_close_d = svc_close_q;
+    svc_inside_d = svc_inside_q;
+    svc_landed_d = svc_landed_q;
+    svc_done_o = 1'b0;
     verdict_we_o = '0;
     verdict_o = VERDICT_NONE;
     done_o = 1'b0;
@@ -173,7 +290,12 @@ module ol_online
           mem_d = '0;
           abort_d = 1'b0;
           any_fail_d = 1'b0;
+          repaired_d = repaired_q & ~in_group;
+          exhausted_d = exhausted_q & ~in_group;
           state_d = OL_SELECT;
+        end else if (svc_req_i.valid && svc_grant_i) begin
+          svc_return_d = SVC_TO_IDLE;
+          state_d = SV_OPEN;
         end
       end
 
@@ -214,6 +336,7 @@ module ol_online
       end
 
       OL_START: begin
+        fail_rows_d = '0;
         state_d = abort_now ? OL_FENCE : OL_RUN;
       end
 
@@ -235,14 +358,120 @@ module ol_online
       // the window, apply it with nothing in flight and open the next window afresh.
       OL_WAIT: begin
         if (fence_seen_q && resp_idle_i[mem_q]) begin
-          if (last_window || abort_now) begin
-            state_d = OL_CLOSE;
-          end else if (pending_i.power) begin
-            reopen_d = 1'b1;
-            state_d = OL_CLOSE;
-          end else begin
-            state_d = OL_SLIDE;
+          state_d = OL_BOUNDARY;
+        end
+      end
+
+      // Every compare of the window is in. We repair its failing rows first, then serve a
+      // software repair, and then slide or close.
+      OL_BOUNDARY: begin
+        fail_rows_d = '0;
+        if (rerun_q) begin
+          rerun_d = 1'b0;
+          if (fail_rows_q != '0) begin
+            exhausted_d[mem_q] = 1'b1;
+            repair_event_d = 1'b1;
           end
+        end
+        if (!rerun_q && cfg_i.soft_repair && fail_rows_q != '0 && !abort_now) begin
+          fail_rows_d = fail_rows_q;
+          taken_d = 1'b0;
+          state_d = OL_REPAIR;
+        end else if (svc_req_i.valid && !svc_inside_q && !abort_now && !svc_same_mem) begin
+          svc_return_d = SVC_TO_BOUNDARY;
+          state_d = SV_OPEN;
+        end else if (svc_req_i.valid && !svc_inside_q && !abort_now && svc_in_window) begin
+          state_d = OL_SVC_ROW;
+        end else if (svc_req_i.valid && !svc_inside_q && !abort_now) begin
+          svc_close_d = 1'b1;
+          reopen_d = !last_window;
+          state_d = OL_CLOSE;
+        end else if (last_window || abort_now) begin
+          state_d = OL_CLOSE;
+        end else if (pending_i.power) begin
+          reopen_d = 1'b1;
+          state_d = OL_CLOSE;
+        end else begin
+          state_d = OL_SLIDE;
+        end
+      end
+
+      // One failing row per update, lowest first. An abort lets the update in progress finish.
+      OL_REPAIR: begin
+        if (row_done_i) begin
+          fail_rows_d = fail_rows_q & ~next_row_bit;
+          unique case (row_result_i)
+            ROW_TAKEN: begin
+              taken_d = 1'b1;
+              repaired_d[mem_q] = 1'b1;
+            end
+            ROW_NO_FREE, ROW_IN_SPARE: begin
+              exhausted_d[mem_q] = 1'b1;
+              repair_event_d = 1'b1;
+            end
+            default: ;
+          endcase
+          if (fail_rows_d == '0 || abort_now) begin
+            fail_rows_d = '0;
+            if (taken_d && !abort_now) begin
+              rerun_d = 1'b1;
+              state_d = OL_START;
+            end else begin
+              state_d = OL_BOUNDARY;
+            end
+          end
+        end
+      end
+
+      // A software repair of a row inside the live window changes the register now, and the
+      // slide or close that restores the row finishes the request.
+      OL_SVC_ROW: begin
+        if (row_done_i) begin
+          svc_inside_d = 1'b1;
+          state_d = OL_BOUNDARY;
+        end
+      end
+
+      // Repair window over one row: save, fence, update, restore
+      SV_OPEN: begin
+        if (inj_ready_i) begin
+          state_d = SV_FENCE;
+        end
+      end
+
+      SV_FENCE: begin
+        if (inj_ready_i) begin
+          fence_seen_d = 1'b0;
+          state_d = SV_WAIT;
+        end
+      end
+
+      SV_WAIT: begin
+        if (fence_seen_q) begin
+          state_d = SV_UPDATE;
+        end
+      end
+
+      SV_UPDATE: begin
+        if (row_done_i) begin
+          state_d = SV_CLOSE;
+        end
+      end
+
+      SV_CLOSE: begin
+        if (inj_ready_i) begin
+          state_d = SV_CLOSING;
+        end
+      end
+
+      SV_CLOSING: begin
+        if (march_credits_home_i) begin
+          svc_done_o = 1'b1;
+          unique case (svc_return_q)
+            SVC_TO_BOUNDARY: state_d = OL_BOUNDARY;
+            SVC_TO_REOPEN: state_d = reopen_q && !abort_now ? OL_REOPEN : OL_VERDICT;
+            default: state_d = OL_IDLE;
+          endcase
         end
       end
 
@@ -254,6 +483,7 @@ module ol_online
           background_d = cfg_i.background;
           either_down_d = cfg_i.either_down;
           if (inj_ready_i) begin
+            svc_landed_d = svc_landed_q | (svc_inside_q & svc_leaving);
             base_d = base_q + MAX_ADDR_W'(WIN_SLIDE);
             first_d = 1'b0;
             state_d = OL_START;
@@ -264,6 +494,7 @@ module ol_online
       OL_CLOSE: begin
         if (inj_ready_i) begin
           open_d = 1'b0;
+          svc_landed_d = svc_landed_q | svc_inside_q;
           state_d = OL_CLOSING;
         end
       end
@@ -271,7 +502,13 @@ module ol_online
       // The close has left the collar queue once its credit is home
       OL_CLOSING: begin
         if (march_credits_home_i) begin
-          state_d = (reopen_q && !abort_now) ? OL_APPLY : OL_VERDICT;
+          if (svc_close_q) begin
+            svc_close_d = 1'b0;
+            svc_return_d = SVC_TO_REOPEN;
+            state_d = SV_OPEN;
+          end else begin
+            state_d = (reopen_q && !abort_now) ? OL_APPLY : OL_VERDICT;
+          end
         end
       end
 
@@ -320,8 +557,29 @@ module ol_online
       end
     endcase
 
+    // Failing rows of the window under test
+    if (open_q && cmp_i[mem_q].valid && cmp_i[mem_q].fail) begin
+      fail_rows_d = fail_rows_d | fail_row_bit;
+    end
+
+    // A software repair inside the live window is done once the row is back in service
+    if (svc_landed_q && ((state_q == OL_WAIT && fence_seen_q) ||
+                         (state_q == OL_CLOSING && march_credits_home_i))) begin
+      svc_done_o = 1'b1;
+      svc_inside_d = 1'b0;
+      svc_landed_d = 1'b0;
+    end
+
     // The collar queues are flushed by a collar reset, so the walk ends at once and the collar
     // drops its window without a restore.
+    if (!mem_rst_ni) begin
+      rerun_d = 1'b0;
+      fail_rows_d = '0;
+      svc_close_d = 1'b0;
+      svc_inside_d = 1'b0;
+      svc_landed_d = 1'b0;
+      svc_done_o = svc_state;
+    end
     if (!mem_rst_ni && state_q != OL_IDLE) begin
       if (!(state_q inside {OL_SELECT, OL_END})) begin
         verdict_we_o = mem_mask;
@@ -348,6 +606,16 @@ module ol_online
       alg_q <= ALG_ROM;
       background_q <= BG_SOLID;
       either_down_q <= 1'b0;
+      fail_rows_q <= '0;
+      rerun_q <= 1'b0;
+      taken_q <= 1'b0;
+      repaired_q <= '0;
+      exhausted_q <= '0;
+      repair_event_q <= 1'b0;
+      svc_return_q <= SVC_TO_IDLE;
+      svc_close_q <= 1'b0;
+      svc_inside_q <= 1'b0;
+      svc_landed_q <= 1'b0;
     end else begin
       state_q <= state_d;
       mem_q <= mem_d;
@@ -362,6 +630,16 @@ module ol_online
       alg_q <= alg_d;
       background_q <= background_d;
       either_down_q <= either_down_d;
+      fail_rows_q <= fail_rows_d;
+      rerun_q <= rerun_d;
+      taken_q <= taken_d;
+      repaired_q <= repaired_d;
+      exhausted_q <= exhausted_d;
+      repair_event_q <= repair_event_d;
+      svc_return_q <= svc_return_d;
+      svc_close_q <= svc_close_d;
+      svc_inside_q <= svc_inside_d;
+      svc_landed_q <= svc_landed_d;
     end
   end
 
@@ -380,8 +658,8 @@ module ol_online
   assign march_start_o = (state_q == OL_START) && !abort_now && mem_rst_ni;
   assign march_abort_o = ((state_q == OL_RUN) && abort_now) || (!mem_rst_ni && march_busy_i);
 
-  // The first window of a memory clears its first-fail record, later windows keep it
-  assign run_start_o = march_start_o && first_q;
+  // The first window of a memory clears its first-fail record, later windows and reruns keep it
+  assign run_start_o = march_start_o && first_q && !rerun_q;
   assign run_mask_o = run_start_o ? mem_mask : '0;
 
   always_comb begin
@@ -391,14 +669,20 @@ module ol_online
     apply_o.window = state_q == OL_WAIT;
   end
 
-  assign busy_o = state_q != OL_IDLE;
-  assign fail_o = done_o && any_fail_q;
-  assign window_mem_o = (state_q inside {OL_IDLE, OL_SELECT, OL_END}) ? '0 : mem_mask;
+  // A repair window with no run leaves the walk idle
+  logic walk_active;
 
-  // Soft repair is not part of the walk yet
+  assign walk_active = state_q != OL_IDLE && !(svc_state && svc_return_q == SVC_TO_IDLE);
+  assign busy_o = walk_active;
+  assign fail_o = done_o && any_fail_q;
+  assign window_mem_o = (!walk_active || state_q inside {OL_SELECT, OL_END}) ? '0 : mem_mask;
+  assign soft_repaired_o = repaired_q;
+  assign soft_exhausted_o = exhausted_q;
+  assign repair_event_o = repair_event_q;
+
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.soft_repair, cfg_i.addr_mode, cfg_i.retention_delay, op_i,
-                           pending_i.alg, pending_i.run, pending_i.window};
+  assign unused_inputs = ^{cfg_i.addr_mode, cfg_i.retention_delay, op_i, pending_i.alg,
+                           pending_i.run, pending_i.window, cmp_i, fail_offset};
 
   // Window protocol
   logic inj_issue;
@@ -408,14 +692,14 @@ module ol_online
   assign indexed_op = op_i.valid && (op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW});
 
   `OL_ASSERT(a_open_once, inj_issue && inj_op_o.kind == OP_WIN_OPEN |-> !open_q, clk_i, rst_ni)
-  `OL_ASSERT(a_cmd_in_window,
-             inj_issue && inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE, OP_FENCE} |-> open_q,
-             clk_i, rst_ni)
-  `OL_ASSERT(a_slide_after_fence,
-             inj_issue && inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE} |->
+  `OL_ASSERT(a_cmd_in_window, inj_issue && !svc_state &&
+             inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE, OP_FENCE} |-> open_q, clk_i, rst_ni)
+  `OL_ASSERT(a_slide_after_fence, inj_issue && !svc_state &&
+             inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE} |->
              fence_seen_q && resp_idle_i[mem_q], clk_i, rst_ni)
   `OL_ASSERT(a_inject_idle, inj_valid_o |-> !march_busy_i, clk_i, rst_ni)
-  `OL_ASSERT(a_ops_one_mem, busy_o && op_i.valid |-> op_i.mask == mem_mask, clk_i, rst_ni)
+  `OL_ASSERT(a_ops_one_mem, busy_o && op_i.valid |-> op_i.mask == mem_mask || op_i.mask == svc_mask,
+             clk_i, rst_ni)
   `OL_ASSERT(a_ops_in_window,
              busy_o && indexed_op |-> op_i.index >= base_q && op_i.index <= base_q + WIN_SPAN,
              clk_i, rst_ni)
@@ -431,5 +715,25 @@ module ol_online
   `OL_ASSERT(a_power_closed, apply_o.power |-> !open_q && march_credits_home_i, clk_i, rst_ni)
   `OL_COVER(c_reopen, state_q == OL_REOPEN && mem_in_group && !mem_over_budget, clk_i, rst_ni)
   `OL_COVER(c_cancel, state_q == OL_REOPEN && !(mem_in_group && !mem_over_budget), clk_i, rst_ni)
+
+  // Soft repair and repair windows
+  `OL_ASSERT(a_repair_boundary, state_q == OL_REPAIR |-> open_q && !march_busy_i &&
+             resp_idle_i[mem_q], clk_i, rst_ni)
+  `OL_ASSERT(a_repair_rows, state_q == OL_REPAIR |-> fail_rows_q != '0, clk_i, rst_ni)
+  `OL_ASSERT(a_rerun_after_update, march_start_o && rerun_q |-> $past(row_done_i), clk_i, rst_ni)
+  `OL_ASSERT(a_close_after_update, inj_issue && inj_op_o.kind == OP_WIN_CLOSE && !svc_state |->
+             state_q != OL_REPAIR && !row_req_o.valid, clk_i, rst_ni)
+  `OL_ASSERT(a_svc_update_redirected, state_q == SV_UPDATE |-> fence_seen_q, clk_i, rst_ni)
+  `OL_ASSERT(a_svc_inside_open, state_q == OL_SVC_ROW |-> open_q && svc_in_window, clk_i, rst_ni)
+  `OL_ASSERT(a_row_req_loaded, row_req_o.valid |-> mem_rst_ni, clk_i, rst_ni)
+  `OL_ASSERT(a_svc_alone, svc_state && svc_return_q == SVC_TO_IDLE |-> !march_busy_i, clk_i,
+             rst_ni)
+  `OL_COVER(c_soft_taken, row_done_i && state_q == OL_REPAIR && row_result_i == ROW_TAKEN, clk_i,
+            rst_ni)
+  `OL_COVER(c_soft_two_rows, state_q == OL_REPAIR && !$onehot(fail_rows_q), clk_i, rst_ni)
+  `OL_COVER(c_rerun_fail, state_q == OL_BOUNDARY && rerun_q && fail_rows_q != '0, clk_i, rst_ni)
+  `OL_COVER(c_svc_other, svc_state && svc_return_q == SVC_TO_BOUNDARY, clk_i, rst_ni)
+  `OL_COVER(c_svc_reopen, svc_state && svc_return_q == SVC_TO_REOPEN, clk_i, rst_ni)
+  `OL_COVER(c_svc_inside, state_q == OL_SVC_ROW && row_done_i, clk_i, rst_ni)
 
 endmodule

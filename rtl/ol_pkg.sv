@@ -164,7 +164,8 @@ package ol_pkg;
     OP_WIN_OPEN = 3'd3,
     OP_WIN_SLIDE = 3'd4,
     OP_WIN_CLOSE = 3'd5,
-    OP_FENCE = 3'd6
+    OP_FENCE = 3'd6,
+    OP_ROW_OPEN = 3'd7
   } op_kind_e;
 
   typedef struct packed {
@@ -371,6 +372,20 @@ package ol_pkg;
     REP_ST_DONE = 2'd2,
     REP_ST_REFUSED = 2'd3
   } rep_status_e;
+
+  // Row repair of a memory in service, through the chain while the row is redirected
+  typedef enum logic [1:0] {
+    ROW_TAKEN = 2'd0,
+    ROW_NO_FREE = 2'd1,
+    ROW_IN_SPARE = 2'd2,
+    ROW_CANCELLED = 2'd3
+  } row_result_e;
+
+  typedef struct packed {
+    logic valid;
+    logic [MEM_IDX_W-1:0] mem;
+    logic [MAX_ROW_W-1:0] row;
+  } row_req_t;
 
   // Redundancy analysis of one memory in its last BIRA run
   typedef struct packed {

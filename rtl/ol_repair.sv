@@ -1,16 +1,18 @@
 // Repair controller: reads the fuse box at boot, and writes the collars' repair registers over
-// the serial chain for boot loads, BIRA loads and software repairs. Every operation captures the
-// chain, rotates it exactly once, feeding the new bits into the target collars' slots and the
-// captured bits back everywhere else, and then updates only the targets. We mirror every collar's
-// register in image_o from the bits that pass, so a free spare row can be chosen before the
-// rotation, in which the row bits of a segment go by before its enable bits.
+// the serial chain for boot loads, BIRA loads, row repairs of memories in service and software
+// repairs. Every operation captures the chain, rotates it exactly once, feeding the new bits into
+// the target collars' slots and the captured bits back everywhere else, and then updates only the
+// targets. We mirror every collar's register in image_o from the bits that pass, so a free spare
+// row can be chosen before the rotation, in which the row bits of a segment go by before its
+// enable bits. After a controller reset a scan rotation refills the mirror before anything else.
 
 `include "ol_assert.svh"
 
 module ol_repair
   import ol_pkg::*;
 #(
-    parameter int unsigned NUM_MEMS = MAX_MEMS
+    parameter int unsigned NUM_MEMS = MAX_MEMS,
+    parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,6 +35,16 @@ module ol_repair
     input  repair_t [MAX_MEMS-1:0] bira_result_i,
     output logic                   bira_done_o,
 
+    // Row repairs of memories in service, requested until the done pulse
+    input  row_req_t    row_req_i,
+    input  logic        row_svc_i,
+    output logic        row_done_o,
+    output row_result_e row_result_o,
+
+    // Software repairs of memories in service, run by the walk as repair windows
+    output row_req_t svc_req_o,
+    input  logic     svc_done_i,
+
     // Repair chain
     output chain_ctrl_t                chain_o,
     input  logic                       chain_data_i,
@@ -41,6 +53,7 @@ module ol_repair
     // Status and software requests
     output logic        [MAX_MEMS-1:0] fuse_error_o,
     output repair_t     [MAX_MEMS-1:0] image_o,
+    output logic                       image_valid_o,
     input  sw_repair_t                 sw_repair_i,
     output rep_status_e                sw_status_o,
     input  logic        [MAX_MEMS-1:0] mem_busy_i,
@@ -65,11 +78,12 @@ module ol_repair
   } state_e;
 
   // A scan rotates without any target, only to refresh the image after a controller reset.
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_BOOT,
     OP_SOFT,
     OP_SCAN,
-    OP_BIRA
+    OP_BIRA,
+    OP_ROW
   } op_e;
 
   function automatic logic [MEM_IDX_W-1:0] lowest(input logic [MAX_MEMS-1:0] mask);
@@ -81,6 +95,19 @@ module ol_repair
       end
     end
     return index;
+  endfunction
+
+  // Row bits of a memory, the only ones its collar compares
+  function automatic logic [MAX_ROW_W-1:0] row_mask(input logic [MEM_IDX_W-1:0] mem);
+    logic [MAX_ROW_W-1:0] mask;
+    mask = '0;
+    for (int unsigned idx = 0; idx < NUM_MEMS; idx++) begin
+      if (MEM_IDX_W'(idx) == mem) begin
+        mask = {MAX_ROW_W{1'b1}} >> (MAX_ROW_W + int'(GEOM[idx].col_bits) -
+                                     int'(GEOM[idx].addr_bits));
+      end
+    end
+    return mask;
   endfunction
 
   // Fuse record check and decode
@@ -120,6 +147,12 @@ module ol_repair
   repair_t sw_bits_d, sw_bits_q;
   repair_t sw_field_d, sw_field_q;
   logic repair_event_d, repair_event_q;
+  logic [MEM_IDX_W-1:0] soft_mem_d, soft_mem_q;
+  row_result_e row_result_d, row_result_q;
+  logic row_svc_d, row_svc_q;
+  logic sw_svc_d, sw_svc_q;
+  logic svc_taken_d, svc_taken_q;
+  logic svc_event_d, svc_event_q;
   repair_t [MAX_MEMS-1:0] image_q;
 
   // Chain bit of the current shift
@@ -140,11 +173,11 @@ module ol_repair
   assign image_span  = SPAN'(image_q[slot_q]);
   assign result_span = SPAN'(bira_result_i[slot_q]);
   assign slot_target = target_q[slot_q];
-  assign slot_field  = op_q == OP_SOFT ? field_span[bit_q] : 1'b1;
+  assign slot_field  = op_q inside {OP_SOFT, OP_ROW} ? field_span[bit_q] : 1'b1;
 
   always_comb begin
     unique case (op_q)
-      OP_SOFT: new_bit = bits_span[bit_q];
+      OP_SOFT, OP_ROW: new_bit = bits_span[bit_q];
       OP_BIRA: new_bit = result_span[bit_q];
       default: new_bit = image_span[bit_q];
     endcase
@@ -154,9 +187,9 @@ module ol_repair
 
   // A software write or a BIRA load reaches the image only at the update, so a cancelled one
   // leaves no trace.
-  assign image_hold = (op_q == OP_SOFT && slot_target && field_span[bit_q]) ||
+  assign image_hold = (op_q inside {OP_SOFT, OP_ROW} && slot_target && field_span[bit_q]) ||
       (op_q == OP_BIRA && slot_target);
-  assign sw_image = (image_q[sw_req_q.mem] & ~sw_field_q) | (sw_bits_q & sw_field_q);
+  assign sw_image = (image_q[soft_mem_q] & ~sw_field_q) | (sw_bits_q & sw_field_q);
 
   // New entry of a software request
   logic    sw_row1;
@@ -186,6 +219,45 @@ module ol_repair
     end
   end
 
+  // Row repair of a memory in service: a row that an enabled entry already names is in a spare
+  // row, and otherwise the lowest free entry takes it.
+  repair_t             row_image;
+  logic [MAX_ROW_W-1:0] row_bits_mask;
+  logic                row_named;
+  row_result_e         row_choice;
+  repair_t             row_entry_bits;
+  repair_t             row_entry_field;
+
+  assign row_image = image_q[row_req_i.mem];
+
+  logic unused_row_image;
+  assign unused_row_image = ^{row_image.io_en, row_image.io_idx};
+  assign row_bits_mask = row_mask(row_req_i.mem);
+  assign row_named = (row_image.row0_en && (row_image.row0 & row_bits_mask) == row_req_i.row) ||
+      (row_image.row1_en && (row_image.row1 & row_bits_mask) == row_req_i.row);
+
+  always_comb begin
+    row_entry_bits = '0;
+    row_entry_field = '0;
+    if (row_named) begin
+      row_choice = ROW_IN_SPARE;
+    end else if (!row_image.row0_en) begin
+      row_choice = ROW_TAKEN;
+      row_entry_bits.row0_en = 1'b1;
+      row_entry_bits.row0 = row_req_i.row;
+      row_entry_field.row0_en = 1'b1;
+      row_entry_field.row0 = '1;
+    end else if (!row_image.row1_en) begin
+      row_choice = ROW_TAKEN;
+      row_entry_bits.row1_en = 1'b1;
+      row_entry_bits.row1 = row_req_i.row;
+      row_entry_field.row1_en = 1'b1;
+      row_entry_field.row1 = '1;
+    end else begin
+      row_choice = ROW_NO_FREE;
+    end
+  end
+
   // Sequencer
   logic [MAX_MEMS-1:0] boot_targets;
   logic                sw_ready;
@@ -194,6 +266,12 @@ module ol_repair
   assign boot_targets = ~loaded_i & MEMS_USED;
   assign sw_ready = mem_offline_i[sw_req_q.mem] && loaded_i[sw_req_q.mem] &&
       MEMS_USED[sw_req_q.mem];
+
+  // A memory in service takes only a new row repair in a free entry, through a repair window.
+  logic sw_in_service;
+
+  assign sw_in_service = !mem_offline_i[sw_repair_i.mem] && sw_repair_i.target == REP_ROW_ANY &&
+      loaded_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem];
   assign sw_exhausted = sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en &&
       image_q[sw_req_q.mem].row1_en;
 
@@ -217,13 +295,38 @@ module ol_repair
     sw_bits_d = sw_bits_q;
     sw_field_d = sw_field_q;
     repair_event_d = 1'b0;
+    soft_mem_d = soft_mem_q;
+    row_result_d = row_result_q;
+    row_svc_d = row_svc_q;
+    sw_svc_d = sw_svc_q;
+    svc_taken_d = svc_taken_q;
+    svc_event_d = svc_event_q;
 
     // Software requests. One is taken at a time and the register file refuses the rest.
     if (sw_repair_i.valid && !sw_pend_q) begin
       if (mem_offline_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem]) begin
         sw_pend_d = 1'b1;
+        sw_svc_d  = 1'b0;
         sw_req_d  = sw_repair_i;
+      end else if (sw_in_service) begin
+        sw_pend_d = 1'b1;
+        sw_svc_d = 1'b1;
+        svc_taken_d = 1'b0;
+        svc_event_d = 1'b0;
+        sw_req_d = sw_repair_i;
       end else begin
+        sw_result_d = REP_ST_REFUSED;
+      end
+    end
+
+    // A repair window ends with its close, and a collar reset refuses what is still waiting
+    if (sw_pend_q && sw_svc_q) begin
+      if (svc_done_i) begin
+        sw_pend_d = 1'b0;
+        sw_result_d = svc_taken_q ? REP_ST_DONE : REP_ST_REFUSED;
+        repair_event_d = svc_event_q;
+      end else if (!loaded_i[sw_req_q.mem]) begin
+        sw_pend_d = 1'b0;
         sw_result_d = REP_ST_REFUSED;
       end
     end
@@ -239,6 +342,9 @@ module ol_repair
       if (op_q == OP_BIRA && (!bira_load_i || (target_q & ~loaded_i) != '0)) begin
         cancel_d = 1'b1;
       end
+      if (op_q == OP_ROW && (!row_req_i.valid || !loaded_i[soft_mem_q])) begin
+        cancel_d = 1'b1;
+      end
     end
 
     unique case (state_q)
@@ -251,11 +357,25 @@ module ol_repair
           fuse_mem_d = lowest(boot_targets);
           fuse_word_d = 1'b0;
           state_d = ST_FUSE_REQ;
+        end else if (!image_valid_q && boot_targets == '0) begin
+          op_d = OP_SCAN;
+          target_d = '0;
+          state_d = ST_CAPTURE;
         end else if (bira_load_i && (bira_mask_i & ~loaded_i) == '0) begin
           op_d = OP_BIRA;
           target_d = bira_mask_i;
           state_d = ST_CAPTURE;
-        end else if (sw_pend_q && !mem_busy_i[sw_req_q.mem]) begin
+        end else if (row_req_i.valid && !row_done_o) begin
+          op_d = OP_ROW;
+          target_d = '0;
+          target_d[row_req_i.mem] = row_choice == ROW_TAKEN;
+          soft_mem_d = row_req_i.mem;
+          row_result_d = row_choice;
+          row_svc_d = row_svc_i;
+          sw_bits_d = row_entry_bits;
+          sw_field_d = row_entry_field;
+          state_d = ST_CAPTURE;
+        end else if (sw_pend_q && !sw_svc_q && !mem_busy_i[sw_req_q.mem]) begin
           if (!sw_ready) begin
             sw_pend_d   = 1'b0;
             sw_result_d = REP_ST_REFUSED;
@@ -271,6 +391,7 @@ module ol_repair
             op_d = OP_SOFT;
             target_d = '0;
             target_d[sw_req_q.mem] = 1'b1;
+            soft_mem_d = sw_req_q.mem;
             sw_any_d = sw_req_q.target == REP_ROW_ANY;
             sw_bits_d = entry_bits;
             sw_field_d = entry_field;
@@ -327,6 +448,15 @@ module ol_repair
           sw_pend_d   = 1'b0;
           sw_result_d = REP_ST_DONE;
         end
+        if (op_q == OP_ROW) begin
+          if (cancel_q) begin
+            row_result_d = ROW_CANCELLED;
+          end
+          if (row_svc_q) begin
+            svc_taken_d = !cancel_q && row_result_q == ROW_TAKEN;
+            svc_event_d = !cancel_q && row_result_q == ROW_NO_FREE;
+          end
+        end
         state_d = ST_IDLE;
       end
 
@@ -357,6 +487,12 @@ module ol_repair
       sw_bits_q <= '0;
       sw_field_q <= '0;
       repair_event_q <= 1'b0;
+      soft_mem_q <= '0;
+      row_result_q <= ROW_TAKEN;
+      row_svc_q <= 1'b0;
+      sw_svc_q <= 1'b0;
+      svc_taken_q <= 1'b0;
+      svc_event_q <= 1'b0;
     end else begin
       state_q <= state_d;
       op_q <= op_d;
@@ -377,6 +513,12 @@ module ol_repair
       sw_bits_q <= sw_bits_d;
       sw_field_q <= sw_field_d;
       repair_event_q <= repair_event_d;
+      soft_mem_q <= soft_mem_d;
+      row_result_q <= row_result_d;
+      row_svc_q <= row_svc_d;
+      sw_svc_q <= sw_svc_d;
+      svc_taken_q <= svc_taken_d;
+      svc_event_q <= svc_event_d;
     end
   end
 
@@ -389,8 +531,9 @@ module ol_repair
           record_repair(word0_q, fuse_data_i[0]) : '0;
     end else if (state_q == ST_SHIFT && !image_hold) begin
       image_q[slot_q][bit_q] <= chain_bit;
-    end else if (state_q == ST_UPDATE && op_q == OP_SOFT && !cancel_q) begin
-      image_q[sw_req_q.mem] <= sw_image;
+    end else if (state_q == ST_UPDATE && op_q inside {OP_SOFT, OP_ROW} && target_q != '0 &&
+                 !cancel_q) begin
+      image_q[soft_mem_q] <= sw_image;
     end else if (state_q == ST_UPDATE && op_q == OP_BIRA && !cancel_q) begin
       for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
         if (target_q[mem]) begin
@@ -411,7 +554,19 @@ module ol_repair
   assign chain_o.data = state_q == ST_SHIFT ? chain_bit : 1'b0;
   assign chain_update_o = state_q == ST_UPDATE && !cancel_q ? target_q : '0;
   assign fuse_error_o = fuse_error_q;
-  assign image_o = image_q;
+  // A collar without its repair loaded holds none, whatever the image kept from before its reset
+  always_comb begin
+    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
+      image_o[mem] = loaded_i[mem] ? image_q[mem] : '0;
+    end
+  end
+
+  assign image_valid_o = image_valid_q;
+  assign row_done_o = op_q == OP_ROW && state_q == ST_FINISH;
+  assign row_result_o = cancel_q ? ROW_CANCELLED : row_result_q;
+  assign svc_req_o.valid = sw_pend_q && sw_svc_q;
+  assign svc_req_o.mem = sw_req_q.mem;
+  assign svc_req_o.row = sw_req_q.value & row_mask(sw_req_q.mem);
   assign sw_status_o = sw_pend_q ? REP_ST_BUSY : sw_result_q;
   assign repair_event_o = repair_event_q;
 
@@ -451,15 +606,21 @@ module ol_repair
              chain_update_o != '0 |-> op_open_q && shift_count_q == COUNT_W'(ROTATION), clk_i,
              rst_ni)
   `OL_ASSERT(a_update_targets, (chain_update_o & ~MEMS_USED) == '0, clk_i, rst_ni)
-  `OL_ASSERT(a_soft_update_one, op_q == OP_SOFT |-> $onehot0(chain_update_o), clk_i, rst_ni)
+  `OL_ASSERT(a_soft_update_one, op_q inside {OP_SOFT, OP_ROW} |-> $onehot0(chain_update_o), clk_i,
+             rst_ni)
+  `OL_ASSERT(a_row_update_target, op_q == OP_ROW && chain_update_o != '0 |->
+             chain_update_o == MAX_MEMS'(1) << soft_mem_q && loaded_i[soft_mem_q], clk_i, rst_ni)
+  `OL_ASSERT(a_row_held, row_req_i.valid && !row_done_o && loaded_i[row_req_i.mem] |=>
+             row_req_i.valid && $stable(row_req_i), clk_i, rst_ni)
+  `OL_ASSERT(a_row_loaded, row_req_i.valid |-> image_valid_q, clk_i, rst_ni)
   `OL_ASSERT(a_boot_done_pulse, boot_done_o |=> !boot_done_o, clk_i, rst_ni)
   `OL_ASSERT(a_request_when_free, sw_repair_i.valid |-> !sw_pend_q, clk_i, rst_ni)
 
   // A free row is chosen from the image, so the image must match what the chain brings back.
   logic image_compared;
 
-  assign image_compared = chain_o.shift && op_q == OP_SOFT && sw_any_q && slot_target &&
-      sw_ready && !cancel_q;
+  assign image_compared = chain_o.shift && !cancel_q && slot_q == soft_mem_q &&
+      ((op_q == OP_SOFT && sw_any_q && sw_ready) || (op_q == OP_ROW && loaded_i[soft_mem_q]));
 
   `OL_ASSERT(a_image_tracks_chain, image_compared |-> chain_data_i == image_span[bit_q], clk_i,
              rst_ni)

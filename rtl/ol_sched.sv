@@ -64,6 +64,11 @@ module ol_sched
     input  logic boot_busy_i,
     input  logic boot_done_i,
 
+    // Repair image and software repairs of memories in service
+    input  logic image_valid_i,
+    input  logic svc_pending_i,
+    output logic svc_grant_o,
+
     // Redundancy analysis and its repair load
     output logic                      bira_start_o,
     output logic                      bira_analyze_o,
@@ -336,6 +341,8 @@ module ol_sched
         if (ready && !march_busy_i && !boot_busy_i) begin
           if (need_boot) begin
             state_d = ST_BOOT;
+          end else if (!image_valid_i || svc_pending_i) begin
+            state_d = ST_IDLE;
           end else if (pend_prod_q && !abort_i && !bira_busy_i) begin
             state_d = ST_START;
             pend_prod_d = 1'b0;
@@ -380,10 +387,11 @@ module ol_sched
         state_d = ST_FORM;
       end
 
+      // A repair window of a memory in service runs here, before the next claim
       ST_FORM: begin
         if (abort_now) begin
           state_d = ST_IDLE;
-        end else begin
+        end else if (!svc_pending_i) begin
           for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
             if (todo_q[mem] && in_group[mem] && over_budget[mem] && fit_reached[mem]) begin
               verdict_d[mem] = VERDICT_SKIPPED;
@@ -729,6 +737,8 @@ module ol_sched
   assign cmd_refused_o = cmd_refused_q;
   assign verdict_o = verdict_q;
   assign boot_req_o = state_q == ST_BOOT;
+  assign svc_grant_o = (state_q == ST_IDLE && ready && !march_busy_i && !boot_busy_i && !need_boot &&
+                        image_valid_i) || (state_q == ST_FORM && !abort_now);
   // The retention pass is no new run start, so the first-fail records, the signatures and the
   // fail FIFO carry over from the batch's first pass.
   assign run_start_o = march_start_q && !retention_pass_q;
@@ -823,6 +833,7 @@ module ol_sched
   `OL_ASSERT(a_done_ends_run, done_event_o |-> !run_active_o, clk_i, rst_ni)
   `OL_ASSERT(a_fail_with_done, fail_event_o |-> done_event_o, clk_i, rst_ni)
   `OL_ASSERT(a_refused_on_start, cmd_refused_o |-> $past(cmd_i.start), clk_i, rst_ni)
+  `OL_ASSERT(a_run_after_image, march_start_o |-> image_valid_i, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_march, {march_start_o, march_abort_o, march_hold_o, march_mask_we_o},
                    clk_i, rst_ni)
