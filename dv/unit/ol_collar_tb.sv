@@ -48,6 +48,8 @@ module ol_collar_tb;
   test_op_t                    engine_op;
   collar_ctrl_t                ctrl;
   logic                        chain_update;
+  chain_ctrl_t                 chain_ctrl;
+  logic                        chain_in;
   int unsigned                 dut_sel;
 
   dut_out_t                    dut_out            [NUM_DUTS];
@@ -123,8 +125,8 @@ module ol_collar_tb;
         .ret_o         (ret_collar),
         .ctrl_i        (active ? ctrl : '0),
         .stat_o        (stat),
-        .chain_i       ('0),
-        .chain_data_i  (1'b0),
+        .chain_i       (active ? chain_ctrl : '0),
+        .chain_data_i  (chain_in),
         .chain_data_o  (chain_out),
         .chain_update_i(chain_update & active)
     );
@@ -155,6 +157,27 @@ module ol_collar_tb;
   end
 
   assign sel = dut_out[dut_sel];
+
+  // Repair register and chain output of the selected collar
+  repair_t sel_repair;
+  logic    sel_chain_out;
+
+  always_comb begin
+    case (dut_sel)
+      0: begin
+        sel_repair = g_dut[0].repair;
+        sel_chain_out = g_dut[0].chain_out;
+      end
+      1: begin
+        sel_repair = g_dut[1].repair;
+        sel_chain_out = g_dut[1].chain_out;
+      end
+      default: begin
+        sel_repair = g_dut[2].repair;
+        sel_chain_out = g_dut[2].chain_out;
+      end
+    endcase
+  end
 
   // Result
   string       test_name;
@@ -233,11 +256,12 @@ module ol_collar_tb;
     endcase
   endfunction
 
+  // Words of a repaired row are read from their spare row.
   function automatic logic [MAX_DATA_W-1:0] mem_peek(input int unsigned addr);
     case (dut_sel)
-      0: return g_dut[0].u_mem.peek(int'(addr));
-      1: return g_dut[1].u_mem.peek(int'(addr));
-      default: return g_dut[2].u_mem.peek(int'(addr));
+      0: return g_dut[0].u_mem.data_q[g_dut[0].u_mem.word_slot(int'(addr))] & data_mask;
+      1: return g_dut[1].u_mem.data_q[g_dut[1].u_mem.word_slot(int'(addr))] & data_mask;
+      default: return g_dut[2].u_mem.data_q[g_dut[2].u_mem.word_slot(int'(addr))] & data_mask;
     endcase
   endfunction
 
@@ -651,6 +675,54 @@ module ol_collar_tb;
     chain_update = 1'b0;
   endtask
 
+  // One chain operation as the repair controller runs it: capture, one rotation of this
+  // collar's segment with the new bits, update.
+  repair_t tb_repair;
+
+  task automatic chain_load(input repair_t value);
+    repair_t captured;
+    chain_ctrl.capture = 1'b1;
+    @(negedge clk);
+    chain_ctrl.capture = 1'b0;
+    for (int unsigned k = 0; k < REPAIR_SEG_W; k++) begin
+      captured[k] = sel_chain_out;
+      chain_ctrl.shift = 1'b1;
+      chain_in = value[k];
+      // The rotation is slow next to the traffic, as with sixteen collars on the chain.
+      @(negedge clk);
+      chain_ctrl.shift = 1'b0;
+      repeat (rand_below(3)) @(negedge clk);
+    end
+    if (captured != tb_repair) begin
+      fail($sformatf("chain capture 0x%0h, repair register 0x%0h", captured, tb_repair));
+    end
+    chain_update = 1'b1;
+    @(negedge clk);
+    chain_update = 1'b0;
+    tb_repair = value;
+    if (sel_repair.row0_en != value.row0_en || sel_repair.row1_en != value.row1_en) begin
+      fail("repair outputs do not follow the update");
+    end
+  endtask
+
+  function automatic int unsigned row_count();
+    return words >> col_bits;
+  endfunction
+
+  function automatic repair_t with_row(input repair_t base, input int unsigned entry,
+                                       input bit enable, input int unsigned row);
+    repair_t value;
+    value = base;
+    if (entry == 0) begin
+      value.row0_en = enable;
+      value.row0 = MAX_ROW_W'(row);
+    end else begin
+      value.row1_en = enable;
+      value.row1 = MAX_ROW_W'(row);
+    end
+    return value;
+  endfunction
+
   task automatic pulse(input int unsigned which);
     case (which)
       0: ctrl.claim = 1'b1;
@@ -686,6 +758,7 @@ module ol_collar_tb;
     rst_n = 1'b0;
     forget_all();
     tb_loaded = 1'b0;
+    tb_repair = '0;
     tb_mode = CM_SERVICE;
     span_valid = 1'b0;
     expect_q.delete();
@@ -779,6 +852,103 @@ module ol_collar_tb;
     window_walk(walk_windows(words > 1024 ? 32 : 0));
   endtask
 
+  // Repair window over one row: save the row, change the register while it is redirected,
+  // restore it into its new place. A taken entry is first given back the same way, so the old
+  // row's data returns to the array.
+  task automatic repair_window(input repair_t value, input int unsigned row);
+    int unsigned addr;
+    addr = row << col_bits;
+    span_lo = addr;
+    span_hi = addr + (1 << col_bits);
+    span_valid = 1'b1;
+    send(make_op(OP_ROW_OPEN, addr, addr_mode_e'(rand64() % 2), BG_SOLID, 1'b0), 1'b1, '0);
+    send_fence();
+    chain_load(value);
+    send(make_op(OP_WIN_CLOSE, addr, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+    wait_returns();
+    wait_idle("repair window");
+    span_valid = 1'b0;
+    windows_done++;
+    check_memory("after a repair window");
+  endtask
+
+  task automatic test_repair_window();
+    window_pct = 90;
+    for (int unsigned round = 0; round < 12; round++) begin
+      int unsigned row;
+      int unsigned entry;
+      row = rand_below(row_count());
+      if ((tb_repair.row0_en && (int'(tb_repair.row0) == row)) ||
+          (tb_repair.row1_en && (int'(tb_repair.row1) == row))) begin
+        continue;
+      end
+      if (!tb_repair.row0_en) begin
+        entry = 0;
+      end else if (!tb_repair.row1_en) begin
+        entry = 1;
+      end else begin
+        entry = round % 2;
+        repair_window(with_row(tb_repair, entry, 1'b0, 0),
+                      entry == 0 ? int'(tb_repair.row0) : int'(tb_repair.row1));
+      end
+      repair_window(with_row(tb_repair, entry, 1'b1, row), row);
+      repeat (rand_below(50)) @(negedge clk);
+    end
+    // A window walk over repaired rows
+    window_walk(walk_windows(words > 1024 ? 32 : 0));
+  endtask
+
+  // Soft repair inside a walk: at a window boundary a row of the window takes a free spare
+  // while it is redirected, and the window's elements run again before the slide.
+  task automatic test_soft_walk();
+    int unsigned base;
+    int unsigned last_base;
+    int unsigned repairs;
+    window_pct = 75;
+    last_base = words - WIN_WORDS;
+    if (last_base > 64 * WIN_SLIDE) begin
+      last_base = 64 * WIN_SLIDE;
+    end
+    walk_active = 1'b1;
+    last_progress = cycle;
+    base = 0;
+    repairs = 0;
+    span_lo = base;
+    span_hi = base + WIN_WORDS;
+    span_valid = 1'b1;
+    send(make_op(OP_WIN_OPEN, base, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+    forever begin
+      window_elements(base, base == 0);
+      send_fence();
+      if ((!tb_repair.row0_en || !tb_repair.row1_en) && chance(10)) begin
+        int unsigned row;
+        row = (base >> col_bits) + rand_below(WIN_WORDS >> col_bits);
+        chain_load(with_row(tb_repair, tb_repair.row0_en ? 1 : 0, 1'b1, row));
+        repairs++;
+        window_elements(base, 1'b1);
+        send_fence();
+      end
+      span_lo = base;
+      windows_done++;
+      if (base >= last_base) begin
+        send(make_op(OP_WIN_CLOSE, base, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+        break;
+      end
+      span_hi = base + WIN_WORDS + WIN_SLIDE;
+      send(make_op(OP_WIN_SLIDE, base + WIN_SLIDE, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+      base += WIN_SLIDE;
+    end
+    wait_returns();
+    wait_idle("close");
+    span_valid = 1'b0;
+    walk_active = 1'b0;
+    check_memory("after the walk with soft repairs");
+    if (repairs == 0) begin
+      fail("no soft repair in the walk");
+    end
+    $display("soft repairs %0d", repairs);
+  endtask
+
   // Claim, test ops, finish, dirty traffic and release, as before the windows
   task automatic test_offline_regress();
     int unsigned written[$];
@@ -860,6 +1030,9 @@ module ol_collar_tb;
     engine_op = '0;
     ctrl = '0;
     chain_update = 1'b0;
+    chain_ctrl = '0;
+    chain_in = 1'b0;
+    tb_repair = '0;
     func_req = 1'b0;
     func_we = 1'b0;
     func_addr = '0;
@@ -958,6 +1131,8 @@ module ol_collar_tb;
       "window_rst_ctrl": test_window_rst(1'b0);
       "window_rst_mem": test_window_rst(1'b1);
       "offline_regress": test_offline_regress();
+      "repair_window": test_repair_window();
+      "soft_walk": test_soft_walk();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
