@@ -78,6 +78,16 @@ pending beats, the stages clear, ``ol_march`` sets every credit count to ``QUEUE
 ``ol_resp`` empties its expectation queue and the engine clears its count of reads in flight. The
 scheduler then waits until every collar reports ``test_idle`` before it starts anything.
 
+The collar side of the scheduler (the collar status view, this count, the readiness, the memory
+state for ``MEM_STATUS`` and the registered collar controls) sits in ``ol_sched_collars``, so
+``ol_sched`` itself holds only the run requests and the batch sequence.
+
+After a controller reset ``ol_repair`` has an empty image. As soon as it is idle and no collar
+waits for a boot load, it runs a scan: one capture and one rotation with no target, which fills
+the image from the bits that pass. A due boot load refreshes the image the same way, so no scan
+precedes it. ``image_valid_o`` rises with the first update state after the reset, and the
+scheduler starts no production or in-field run and grants no repair window before it.
+
 Engine
 ------
 
@@ -135,6 +145,27 @@ last collar, so a full rotation takes ``NUM_MEMS * REPAIR_SEG_W`` shifts, and th
 collar ``m``'s active register from its segment in one cycle and sets its repair-loaded flag.
 Other collars never change.
 
+``image_o`` shows a collar's image only while its repair-loaded flag is set, because a collar
+reset clears the register without a chain operation.
+
+Row repairs of memories in service use one more operation. The walk holds ``row_req_i`` (memory
+and row) until ``row_done_o`` pulses with ``row_result_o``. ``ol_repair`` decides from the image
+when it takes the request: ``ROW_IN_SPARE`` if an enabled entry already names the row (compared
+on the memory's own row bits), otherwise ``ROW_TAKEN`` with the lowest free entry, otherwise
+``ROW_NO_FREE``. It then runs a capture and a rotation in every case, with the memory as the only
+target when a spare is taken, and the assertion ``a_image_tracks_chain`` compares the captured
+bits of that memory with the image the decision came from. The update is cancelled, and the
+result becomes ``ROW_CANCELLED``, if the request falls or the memory loses its repair-loaded flag
+before the update. Boot loads, BIRA loads and row repairs run one at a time, so a boot load that
+a collar reset makes due waits for a row repair in progress.
+
+A software request for a memory in service (target 3 with the repair loaded) does not use the
+software path's own chain operation. ``ol_repair`` keeps it busy and offers it on ``svc_req_o``.
+The walk runs the repair window and asks for the update through ``row_req_i`` with ``row_svc_i``
+set, and ``svc_done_i`` ends the request: done if that update took a spare, refused otherwise,
+with the repair event for ``ROW_NO_FREE``. A falling repair-loaded flag refuses the request at
+once.
+
 Redundancy analysis
 -------------------
 
@@ -181,7 +212,13 @@ The collar keeps the window base itself, so the index of a SLIDE or CLOSE is not
 index of an OPEN is taken as the physical base. ``test_idle`` stays low while any word is out of
 service. The collar's own restore starts in the cycle either flush (``ctrl_reset_i`` or
 ``resync``) is seen, as in the pipeline model, so it can never meet save data in flight
-unnoticed. In service an indexed test operation outside the window stalls the queue and fires an
+unnoticed.
+
+``OP_ROW_OPEN`` opens a window over one row for a repair window. Its index is the row's first
+word, aligned to ``2**C`` words, and it saves only those ``2**C`` words. The base register takes
+the index with its two low bits cleared, so the row's words lie in the eight addresses from the
+base and an ``OP_WIN_CLOSE`` restores them like any other window. The repair register may change
+while words are redirected, and a restore then writes into the new place of the word. In service an indexed test operation outside the window stalls the queue and fires an
 assertion, and a claim while a window is open is an assertion error.
 
 In-field runs
@@ -236,8 +273,52 @@ the memory under test out of the group or put its weight over the budget while t
 ops in flight. When ``pending_i.power`` is set at the end of the fence wait, the walk closes the
 window instead of sliding it, raises ``apply_o.power`` for one cycle once the close is home, and
 then opens a fresh window at base+4 if the memory still fits, or gives it the cancelled verdict.
-Between memories the walk applies a pending power commit before it looks at the next one. The
-walk does not act on ``SOFT_REPAIR``, since soft repair is not implemented.
+Between memories the walk applies a pending power commit before it looks at the next one.
+
+During a walk the engine's ``busy_i`` toward ``ol_retain`` is held low, so the retention program
+runs on a window without its pauses.
+
+Soft repair
+~~~~~~~~~~~
+
+While a window is open the walk collects the rows of the failing compares of its memory as a
+four-bit set, indexed by ``(addr - base) >> C``, and clears the set when the engine starts on the
+window. The fence wait is followed by ``OL_BOUNDARY``, where every compare of the window is in.
+With ``SOFT_REPAIR`` set and a failing row, the walk goes to ``OL_REPAIR`` and asks
+``ol_repair`` for one row at a time, lowest first. ``ROW_TAKEN`` sets the memory's soft-repaired
+bit, ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` set its exhausted bit and pulse the repair event. Once
+the set is empty, a window that took a spare runs again from ``OL_START`` with ``rerun`` set,
+which keeps the first-fail record (no ``run_start``) and the window's algorithm. The next
+``OL_BOUNDARY`` turns any fail of the rerun into the exhausted bit and the repair event, and takes
+no spare. An abort in ``OL_REPAIR`` waits for ``row_done_i`` and then goes to the boundary, which
+closes. A collar reset ends the walk as before, and ``ol_repair`` cancels the update itself.
+
+Repair windows
+~~~~~~~~~~~~~~
+
+A software repair of a memory in service runs as a repair window in the states ``SV_OPEN``
+(inject ``OP_ROW_OPEN``), ``SV_FENCE`` and ``SV_WAIT`` (the fence beat shows that every save read
+has reached the macro), ``SV_UPDATE`` (``row_req_o`` with ``row_svc_o``), ``SV_CLOSE`` and
+``SV_CLOSING`` (wait until every credit is home), which ends with ``svc_done_o``. Without a run,
+the walk starts the sequence from ``OL_IDLE`` when the scheduler raises ``svc_grant``: in
+``ST_IDLE`` once it is ready with a valid image and no boot due, or in ``ST_FORM`` between
+batches. The scheduler stays in either state while ``svc_req.valid`` is high, so no batch is
+claimed and no run starts under the repair window. During a walk, ``OL_BOUNDARY`` serves the
+request after the window's own soft repair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Walk
+   * - another memory
+     - the repair window, then back to ``OL_BOUNDARY``
+   * - same memory, row outside the window
+     - close, the repair window, then ``OL_REOPEN`` at base+4 (or the verdict after the last
+       window)
+   * - same memory, row inside the window
+     - ``OL_SVC_ROW`` asks for the update alone, then the slide or close goes on. ``svc_done_o``
+       follows the fence wait after the slide that restores the row, or the close
 
 An abort stops the engine with ``abort_i`` if it is running, and the walk then still sends the
 fence and waits for it before the close. The fence costs a few cycles and keeps the rule that a
@@ -271,6 +352,15 @@ window on its own.
    * - ``inj_valid_o``, ``inj_op_o``, ``inj_ready_i``
      - both
      - window commands and fences into the engine
-   * - ``fence_i``, ``resp_idle_i``
+   * - ``fence_i``, ``resp_idle_i``, ``cmp_i``
      - in
-     - fence pulse and idle level of each comparator
+     - fence pulse, idle level and compare results of each comparator
+   * - ``row_req_o``, ``row_svc_o``, ``row_done_i``, ``row_result_i``
+     - both
+     - row repairs toward ``ol_repair``, held until done
+   * - ``svc_req_i``, ``svc_grant_i``, ``svc_done_o``
+     - both
+     - software repair of a memory in service, the scheduler's grant, and its end
+   * - ``soft_repaired_o``, ``soft_exhausted_o``, ``repair_event_o``
+     - out
+     - ``MEM_STATUS`` bits 14 and 15 per memory, and the repair interrupt event

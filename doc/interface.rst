@@ -559,7 +559,9 @@ repair. ``REPAIR_W0`` and ``REPAIR_W1`` show the selected memory's repair regist
 format, ready for fuse programming. The controller keeps an image of every collar's register,
 which each chain operation refreshes. After a controller reset the image is empty until the
 controller has captured the chain, which it does during resynchronization, before any run or
-software repair starts. From then on the two registers always show what the collar holds.
+software repair starts. When a boot run is due at that point, its own rotation refreshes the
+image. From then on the two registers always show what the collar holds. A memory whose repair
+is not loaded (from ``mem_rst_ni`` until its boot load) holds no repair and reads zero in both.
 
 The fuse box interface is a request held high with a stable word address until a one-cycle
 acknowledge carries the data. The request then drops for at least one cycle.
@@ -577,14 +579,20 @@ request for a free row when both entries are enabled is refused and raises the r
 
 The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request (busy,
 done or refused) shows in ``STATUS``. Only a write while a request is still busy is refused with
-``pslverr_o``. A memory in reset or without its repair loaded refuses the request.
+``pslverr_o``. A memory in reset or without its repair loaded refuses the request, and so does a
+``mem_rst_ni`` that arrives while the request is still busy.
 
 A row repair of a memory in service is applied through a repair window, because the spare row
 holds no data yet. The collar saves the row's words (``2**col_bits`` consecutive words starting
 at the row's first word) into its shadow buffer, so they are redirected, the repair register
 changes while they are redirected, and a close restores their data, which now lands in the spare
 row. Functional traffic goes on throughout under the window rules below. The request is busy
-until the close has restored every word of the row.
+until the close has restored every word of the row. The free entry is taken at the update, from
+the register as it is then, because a soft repair may have taken a spare since the request was
+written. If no entry is free at that point, or an enabled entry already names the row, the
+register is left alone and the close still restores the words. The request is then refused once
+the close is done, and only the case without a free entry raises the repair interrupt. A
+software repair does not depend on ``SOFT_REPAIR``.
 
 The repair window needs the test bus, so it starts at a point where no test operation is being
 issued:
@@ -610,7 +618,14 @@ issued:
        row's data into the spare row. The request is done once those words are restored
 
 The last case is a soft repair of a word inside the live window. The window's elements are not
-run again for a software repair, and its compares keep counting toward the memory's verdict.
+run again for a software repair, and its compares keep counting toward the memory's verdict. A
+row is inside the live window when its words lie between the window's base and base+7. If a
+slide follows, a row among the four leaving words is restored by that slide, and a row among the
+four staying words by the next slide or by the close. For example, with two column bits and the
+window at base 0x40, a request for row 0x11 (words 0x44 to 0x47) is done after the slide to base
+0x48, not after the slide to 0x44. A window boundary serves the window's own soft repair first,
+then the software request. A walk that is being aborted serves no software request, which then
+runs once the walk has ended.
 
 In-field windows
 ----------------
@@ -660,6 +675,11 @@ when its rows were repaired and the rerun passed. ``MEM_STATUS`` shows whether a
 (soft repaired) and whether one was missing or failed (exhausted) in the memory's last in-field
 run. Both bits of the in-field group's memories clear when the run starts. ``REPAIR_W0`` and
 ``REPAIR_W1`` show the register after the repair.
+
+The rerun uses the window's algorithm, background and direction, even when the window boundary
+has just moved new values of them to the active copy. The new values apply from the next window.
+An abort that arrives during the repair lets the update in progress complete. The remaining
+failing rows then get no spare, the rerun is skipped and the window closes.
 
 The repair changes a memory's mapping only for rows whose words are redirected, so every
 functional read of a repaired row returns the last functional write, and the functional wait

@@ -13,11 +13,14 @@ Features not yet built
    * - Item
      - Reason and state
    * - Soft repair in operation
-     - The in-field walk ignores ``SOFT_REPAIR``. A window fail gives the fail verdict, but no spare
-       row is taken and no rerun follows, so the window rules for soft repair (the abort and
-       collar-reset cases found by the window models) are specified but not built.
+     - The walk repairs failing rows and reruns the window, and the collar's unit testbench
+       (``soft_walk``) covers the update of a redirected row. The top-level tests of the feature
+       and the reference model's soft repair are not yet in the suite, so it is not yet called
+       built.
    * - Software repair of a memory in service
-     - Needs the repair window, so such requests are refused with the refused status for now.
+     - Runs through a repair window, with no run and beside an in-field walk. The collar's unit
+       testbench (``repair_window``) covers the window itself. The top-level tests
+       (``sw_repair_in_service``, ``sw_repair_live_window``) are not yet in the suite.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
        the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
@@ -31,8 +34,8 @@ Tests planned from the window models
 
 The window protocol models gave four counterexamples, each now a rule of the specification.
 ``infield_rst_during_save`` and ``infield_mem_rst_mid_window`` (stimulus and checks in
-``verification.rst``) are not yet written as top-level tests. ``infield_abort_during_repair``
-and ``infield_mem_rst_during_repair`` need soft repair, which is not built.
+``verification.rst``) are not yet written as top-level tests, nor are
+``infield_abort_during_repair`` and ``infield_mem_rst_during_repair``.
 
 Weaknesses
 ----------
@@ -45,9 +48,6 @@ Weaknesses
    * - Retention fails report the retention program's element numbers (1 and 3)
      - In ``FF_INFO`` and the fail FIFO they cannot be told apart from elements 1 and 3 of the
        selected algorithm when a run has the retention option.
-   * - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone
-     - The register file keeps a copy of the repair it wrote, and the controller reset clears it,
-       while the collars keep their repairs. The copy returns with the next chain operation.
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
@@ -64,8 +64,8 @@ Weaknesses
        access is not. The in-field tests check those memories with their own monitor and the
        same scoreboard instead.
    * - In-field runs of the retention pass
-     - Nothing prevents ``ALG.select = 3`` in an in-field run, which would pause each window.
-       The reference model's window walk has no pause, and no test covers it.
+     - ``ALG.select = 3`` in an in-field run runs the retention program on each window without
+       its pauses, as specified, but no test covers it yet.
    * - Full Verilator build of the testbench
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
