@@ -385,6 +385,9 @@ Run types and arbitration
      - ``CMD`` with run 2
      - window walk over the in-field group's memories, one memory at a time
 
+The option bits of ``CMD`` (BIRA, fail logging, retention and MISR) apply to production runs
+only. An in-field run ignores them, logs nothing in the fail FIFO and makes no signature.
+
 One run executes at a time. One request per type can be pending, and a second start of a pending
 type is refused. When the block is idle, boot goes first, then production, then in-field.
 

@@ -453,13 +453,19 @@ module ol_mbist
   );
 
   // Retention pauses
+  // In-field windows run the retention program without pauses, so the pause unit sees another
+  // program during a walk and neither pauses nor checks the delay.
+  alg_sel_e retain_alg;
+
+  assign retain_alg = infield_busy ? ALG_ROM : march_run.alg;
+
   ol_retain u_retain (
     .clk_i          (clk_i),
     .rst_ni         (ctrl_rst_n),
-    .alg_i          (march_run.alg),
+    .alg_i          (retain_alg),
     .delay_i        (cfg.retention_delay),
     .abort_i        (march_abort),
-    .busy_i         (march_busy & ~infield_busy),
+    .busy_i         (march_busy),
     .element_i      (march_element),
     .credits_home_i (march_credits_home),
     .op_valid_i     (op_issue.valid),

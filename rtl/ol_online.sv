@@ -725,7 +725,7 @@ module ol_online
              state_q != OL_REPAIR && !row_req_o.valid, clk_i, rst_ni)
   `OL_ASSERT(a_svc_update_redirected, state_q == SV_UPDATE |-> fence_seen_q, clk_i, rst_ni)
   `OL_ASSERT(a_svc_inside_open, state_q == OL_SVC_ROW |-> open_q && svc_in_window, clk_i, rst_ni)
-  `OL_ASSERT(a_row_req_loaded, row_req_o.valid |-> mem_rst_ni, clk_i, rst_ni)
+  `OL_ASSERT(a_row_req_reset, !mem_rst_ni |=> !row_req_o.valid, clk_i, rst_ni)
   `OL_ASSERT(a_svc_alone, svc_state && svc_return_q == SVC_TO_IDLE |-> !march_busy_i, clk_i,
              rst_ni)
   `OL_COVER(c_soft_taken, row_done_i && state_q == OL_REPAIR && row_result_i == ROW_TAKEN, clk_i,
