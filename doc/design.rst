@@ -251,7 +251,8 @@ through the same steps:
 
 #. inject ``OP_WIN_OPEN`` with the base as index (first window) or ``OP_WIN_SLIDE``,
 #. start the engine with ``base_index`` = base, ``last_index`` = base+7, the memory alone in the
-   mask, column-fast addressing and neither MISR nor logging, and wait for ``done_o``,
+   mask, column-fast addressing, no MISR and fail logging as the ``CMD`` start asked for it, and
+   wait for ``done_o``,
 #. inject ``OP_FENCE`` and wait until ``fence_o`` of the memory's ``ol_resp`` has pulsed and its
    ``idle_o`` is high.
 
@@ -339,9 +340,10 @@ window on its own.
    * - ``ol_online`` port
      - Direction
      - Meaning
-   * - ``start_i``, ``abort_i``
+   * - ``start_i``, ``log_i``, ``abort_i``
      - in
-     - start pulse and abort level from ``ST_INFIELD``
+     - start pulse with the fail-logging bit of its ``CMD`` write, and abort level from
+       ``ST_INFIELD``
    * - ``pending_i``, ``apply_o``
      - both
      - pending field groups and the boundaries at which they move

@@ -385,8 +385,10 @@ Run types and arbitration
      - ``CMD`` with run 2
      - window walk over the in-field group's memories, one memory at a time
 
-The option bits of ``CMD`` (BIRA, fail logging, retention and MISR) apply to production runs
-only. An in-field run ignores them, logs nothing in the fail FIFO and makes no signature.
+An in-field run takes only the fail logging bit of ``CMD``. With it, every failing window
+compare enters the fail FIFO as in a production run, and the engine holds window reads while the
+FIFO is full. An in-field start leaves the FIFO as it is. The BIRA, retention and MISR bits apply
+to production runs only.
 
 One run executes at a time. One request per type can be pending, and a second start of a pending
 type is refused. When the block is idle, boot goes first, then production, then in-field.

@@ -223,6 +223,7 @@ module ol_mbist
   march_run_t                  sched_march_run;
   logic                        sched_march_abort;
   logic                        infield_start;
+  logic                        infield_log;
   logic                        infield_abort;
   logic                        infield_done;
   logic                        infield_fail;
@@ -325,6 +326,7 @@ module ol_mbist
     .bira_load_done_i     (bira_load_done),
     .bira_status_o        (bira_status),
     .infield_start_o      (infield_start),
+    .infield_log_o        (infield_log),
     .infield_abort_o      (infield_abort),
     .infield_done_i       (infield_done),
     .infield_fail_i       (infield_fail),
@@ -365,6 +367,7 @@ module ol_mbist
     .rst_ni               (ctrl_rst_n),
     .mem_rst_ni           (mem_rst_n),
     .start_i              (infield_start),
+    .log_i                (infield_log),
     .abort_i              (infield_abort),
     .cfg_i                (cfg),
     .pending_i            (cfg_pending),

@@ -22,6 +22,7 @@ module ol_online
 
     // Scheduler
     input  logic                    start_i,
+    input  logic                    log_i,
     input  logic                    abort_i,
     input  cfg_t                    cfg_i,
     input  apply_t                  pending_i,
@@ -155,6 +156,7 @@ module ol_online
   alg_sel_e alg_d, alg_q;
   bg_e background_d, background_q;
   logic either_down_d, either_down_q;
+  logic log_d, log_q;
   logic [ROWS_W-1:0] fail_rows_d, fail_rows_q;
   logic rerun_d, rerun_q;
   logic taken_d, taken_q;
@@ -262,6 +264,7 @@ module ol_online
     alg_d = alg_q;
     background_d = background_q;
     either_down_d = either_down_q;
+    log_d = log_q;
     fail_rows_d = fail_rows_q;
     rerun_d = rerun_q;
     taken_d = taken_q;
@@ -291,6 +294,7 @@ module ol_online
           abort_d = 1'b0;
           any_fail_d = 1'b0;
           repaired_d = repaired_q & ~in_group;
+          log_d = log_i;
           exhausted_d = exhausted_q & ~in_group;
           state_d = OL_SELECT;
         end else if (svc_req_i.valid && svc_grant_i) begin
@@ -606,6 +610,7 @@ module ol_online
       alg_q <= ALG_ROM;
       background_q <= BG_SOLID;
       either_down_q <= 1'b0;
+      log_q <= 1'b0;
       fail_rows_q <= '0;
       rerun_q <= 1'b0;
       taken_q <= 1'b0;
@@ -630,6 +635,7 @@ module ol_online
       alg_q <= alg_d;
       background_q <= background_d;
       either_down_q <= either_down_d;
+      log_q <= log_d;
       fail_rows_q <= fail_rows_d;
       rerun_q <= rerun_d;
       taken_q <= taken_d;
@@ -653,6 +659,7 @@ module ol_online
     march_run_o.background = background_q;
     march_run_o.either_down = either_down_q;
     march_run_o.addr_mode = ADDR_COL_FAST;
+    march_run_o.log = log_q;
   end
 
   assign march_start_o = (state_q == OL_START) && !abort_now && mem_rst_ni;

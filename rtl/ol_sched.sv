@@ -83,6 +83,7 @@ module ol_sched
 
     // In-field walk
     output logic                      infield_start_o,
+    output logic                      infield_log_o,
     output logic                      infield_abort_o,
     input  logic                      infield_done_i,
     input  logic                      infield_fail_i,
@@ -171,6 +172,7 @@ module ol_sched
   logic [MAX_MEMS-1:0] bira_analysed_d, bira_analysed_q;
   logic [MAX_MEMS-1:0] bira_overflow_d, bira_overflow_q;
   logic infield_start_d, infield_start_q;
+  logic infield_log_d, infield_log_q;
 
   // Collar status, resynchronization and collar controls
   logic [MAX_MEMS-1:0] mode_claimed;
@@ -310,6 +312,7 @@ module ol_sched
     bira_analysed_d = bira_analysed_q;
     bira_overflow_d = bira_overflow_q;
     infield_start_d = 1'b0;
+    infield_log_d = infield_log_q;
 
     // Abort before start, as in a command write
     if (abort_i && state_q inside {ST_IDLE, ST_BOOT}) begin
@@ -326,6 +329,7 @@ module ol_sched
         pend_opt_d   = cmd_i.opt;
       end else if (cmd_i.run == RUN_INFIELD && !pend_infield_d) begin
         pend_infield_d = 1'b1;
+        infield_log_d  = cmd_i.opt.log;
       end else begin
         cmd_refused_d = 1'b1;
       end
@@ -672,6 +676,7 @@ module ol_sched
       bira_analysed_q <= '0;
       bira_overflow_q <= '0;
       infield_start_q <= 1'b0;
+      infield_log_q <= 1'b0;
     end else begin
       state_q <= state_d;
       pend_prod_q <= pend_prod_d;
@@ -708,6 +713,7 @@ module ol_sched
       bira_analysed_q <= bira_analysed_d;
       bira_overflow_q <= bira_overflow_d;
       infield_start_q <= infield_start_d;
+      infield_log_q <= infield_log_d;
     end
   end
 
@@ -757,6 +763,7 @@ module ol_sched
   assign fail_event_o = fail_event_q;
   assign repair_event_o = repair_event_q;
   assign infield_start_o = infield_start_q;
+  assign infield_log_o = infield_log_q;
   assign infield_abort_o = (state_q == ST_INFIELD) && abort_now;
 
   // The analysis follows the batch starts of BIRA runs only, so its results and our status
