@@ -319,13 +319,15 @@ module ol_repair
       end
     end
 
-    // A repair window ends with its close, and a collar reset refuses what is still waiting
+    // A repair window ends with its close, and a collar reset refuses what is still waiting. A
+    // claim in the cycle the request was taken also refuses it, before any window can start,
+    // because the scheduler claims nothing while the request waits.
     if (sw_pend_q && sw_svc_q) begin
       if (svc_done_i) begin
         sw_pend_d = 1'b0;
         sw_result_d = svc_taken_q ? REP_ST_DONE : REP_ST_REFUSED;
         repair_event_d = svc_event_q;
-      end else if (!loaded_i[sw_req_q.mem]) begin
+      end else if (!loaded_i[sw_req_q.mem] || mem_offline_i[sw_req_q.mem]) begin
         sw_pend_d = 1'b0;
         sw_result_d = REP_ST_REFUSED;
       end
