@@ -615,6 +615,7 @@ module ol_repair
   `OL_ASSERT(a_row_held, row_req_i.valid && !row_done_o && loaded_i[row_req_i.mem] |=>
              row_req_i.valid && $stable(row_req_i), clk_i, rst_ni)
   `OL_ASSERT(a_row_loaded, row_req_i.valid |-> image_valid_q, clk_i, rst_ni)
+  `OL_ASSERT(a_boot_after_row, $rose(boot_busy_o) |-> $past(state_q) == ST_IDLE, clk_i, rst_ni)
   `OL_ASSERT(a_boot_done_pulse, boot_done_o |=> !boot_done_o, clk_i, rst_ni)
   `OL_ASSERT(a_request_when_free, sw_repair_i.valid |-> !sw_pend_q, clk_i, rst_ni)
 
