@@ -627,7 +627,10 @@ Software repair
 
 ``SW_REPAIR`` writes one entry of one memory's repair register. For a memory that is claimed or
 dirty any entry can be written. If a run is testing that memory, the change waits until its batch
-has ended, so a remap never appears in the middle of an element. For a memory in service only a
+has ended, so a remap never appears in the middle of an element. Such a change moves no data, so
+the rows it remaps hold no defined data afterwards, and software rewrites them once ``STATUS``
+shows done. A ``RELEASE`` write that names the memory of a busy software repair is refused with
+``pslverr_o``. For a memory in service only a
 new row repair in a free entry (target 3, "any free row") is accepted. Rewriting or clearing an
 enabled entry, and any spare I/O change, are refused for a memory in service. The free entry is
 chosen from the collar's own register, read by a chain capture, entry 0 before entry 1. A

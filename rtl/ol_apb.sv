@@ -321,8 +321,28 @@ module ol_apb
   assign repair_refused = (acc_q.kind == REG_SW_REPAIR) &&
       ((sw_repair_status_i == REP_ST_BUSY) || sw_repair_q.valid);
 
+  // A dirty memory must not return to service while its software repair is busy, because the
+  // remap would then change rows that functional reads already reach.
+  logic [MEM_IDX_W-1:0] repair_mem_q;
+  logic [MEM_IDX_W-1:0] repair_mem;
+  logic [ MAX_MEMS-1:0] release_mask;
+  logic                 release_refused;
+
+  assign repair_mem = sw_repair_q.valid ? sw_repair_q.mem : repair_mem_q;
+  assign release_mask = acc_q.wdata[MAX_MEMS-1:0];
+  assign release_refused = (acc_q.kind == REG_RELEASE) && release_mask[repair_mem] &&
+      ((sw_repair_status_i == REP_ST_BUSY) || sw_repair_q.valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_mem_q <= '0;
+    end else begin
+      repair_mem_q <= repair_mem;
+    end
+  end
+
   assign refused = acc_q.refused || (acc_q.write && (group_refused || ucode_refused ||
-      repair_refused || ((acc_q.kind == REG_CMD) && start_refused)));
+      repair_refused || release_refused || ((acc_q.kind == REG_CMD) && start_refused)));
   assign write_ok = exec && acc_q.write && !refused;
 
   // Register written by the executing access, if any
