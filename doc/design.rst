@@ -157,9 +157,10 @@ Row repairs of memories in service use one more operation. The walk holds ``row_
 and row) until ``row_done_o`` pulses with ``row_result_o``. ``ol_repair`` decides from the image
 when it takes the request: ``ROW_IN_SPARE`` if an enabled entry already names the row (compared
 on the memory's own row bits), otherwise ``ROW_TAKEN`` with the lowest free entry, otherwise
-``ROW_NO_FREE``. It then runs a capture and a rotation in every case, with the memory as the only
-target when a spare is taken, and the assertion ``a_image_tracks_chain`` compares the captured
-bits of that memory with the image the decision came from. The update is cancelled, and the
+``ROW_NO_FREE``. For ``ROW_TAKEN`` it runs a capture and a rotation with the memory as the only
+target, and the assertion ``a_image_tracks_chain`` compares the captured bits of that memory with
+the image the decision came from. The other two results go straight to ``ST_FINISH`` without a
+chain operation, so a walk over a column that cannot be repaired costs no rotation per window. The update is cancelled, and the
 result becomes ``ROW_CANCELLED``, if the request falls or the memory loses its repair-loaded flag
 before the update. Boot loads, BIRA loads and row repairs run one at a time, so a boot load that
 a collar reset makes due waits for a row repair in progress.

@@ -718,7 +718,9 @@ window whose compares failed is repaired before it slides or closes. Its failing
 of the failing compares' physical addresses) are still redirected, because the slide or close
 waits for the window's fence and compares. The rows are handled in ascending order. For each
 one the repair controller captures the chain, takes the lowest free row entry of that collar's
-own register, and updates that collar's register alone while the row is redirected. Fuse-loaded
+own register, and updates that collar's register alone while the row is redirected. A row that
+an enabled entry already names, or that finds no free entry, is answered from the controller's
+image of the register within a few cycles and without a chain operation. Fuse-loaded
 and earlier soft repairs therefore stay, because the collar's register is the only record of
 which spares are in use. Once every failing row has been handled, and if at least one spare was
 taken, the window's elements are run once more on the same eight words (the rerun). The slide or

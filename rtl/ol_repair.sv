@@ -376,7 +376,9 @@ module ol_repair
           row_svc_d = row_svc_i;
           sw_bits_d = row_entry_bits;
           sw_field_d = row_entry_field;
-          state_d = ST_CAPTURE;
+          // A row that takes no spare is answered without a chain operation, so a walk over a
+          // memory whose fails cannot be repaired keeps its time.
+          state_d = row_choice == ROW_TAKEN ? ST_CAPTURE : ST_FINISH;
         end else if (sw_pend_q && !sw_svc_q && !mem_busy_i[sw_req_q.mem]) begin
           if (!sw_ready) begin
             sw_pend_d   = 1'b0;
