@@ -659,7 +659,7 @@ issued:
 .. list-table::
    :header-rows: 1
 
-   * - Activity when the request arrives
+   * - Activity at the point that serves the request
      - When the repair window runs
    * - no run
      - at once
@@ -682,9 +682,13 @@ row is inside the live window when its words lie between the window's base and b
 slide follows, a row among the four leaving words is restored by that slide, and a row among the
 four staying words by the next slide or by the close. For example, with two column bits and the
 window at base 0x40, a request for row 0x11 (words 0x44 to 0x47) is done after the slide to base
-0x48, not after the slide to 0x44. A window boundary serves the window's own soft repair first,
-then the software request. A walk that is being aborted serves no software request, which then
-runs once the walk has ended.
+0x48, not after the slide to 0x44. The case is decided at the window boundary that serves the
+request, not when the request arrives, so a row that a slide has already restored counts as
+outside the window. A window boundary serves the window's own soft repair first, then the
+software request. A walk that is being aborted serves no new software request, which then runs
+once the walk has ended, as does a request that arrives after the walk's last boundary. A
+request whose register change was already made inside the live window is done by the slide or
+close that restores its row, also when the walk is aborted, and is not served a second time.
 
 In-field windows
 ----------------
