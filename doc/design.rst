@@ -256,8 +256,8 @@ register through ``infield_verdict_we`` and ``infield_verdict``, and ``infield_m
 ``MS_WINDOW`` in ``mem_state_o`` for the memory under test.
 
 The walk takes the memories one at a time in index order, one per cycle. A memory outside the
-group is passed over, and a group member whose weight alone exceeds the budget gets the skipped
-verdict. For a memory of ``n`` words the windows start at 0, 4, ... ``n-8``, and each window goes
+group or out of service (``in_service_i`` low) is passed over, and a group member in service whose
+weight alone exceeds the budget gets the skipped verdict. For a memory of ``n`` words the windows start at 0, 4, ... ``n-8``, and each window goes
 through the same steps:
 
 #. inject ``OP_WIN_OPEN`` with the base as index (first window) or ``OP_WIN_SLIDE``,

@@ -694,7 +694,9 @@ In-field windows
 ----------------
 
 An in-field run walks the in-field group's memories one at a time in index order, skipping a
-memory whose weight alone exceeds the budget. It always uses column-fast addressing. For a memory
+memory whose weight alone exceeds the budget. A member that is not in service when the walk
+reaches it (claimed or dirty) is passed over and keeps the none verdict, so no window is ever
+open on a memory out of service. It always uses column-fast addressing. For a memory
 of ``n`` words it tests windows of eight consecutive words at bases 0, 4, 8 and so on up to
 ``n-8``, so consecutive windows overlap by half and coupling across a window edge is exercised.
 

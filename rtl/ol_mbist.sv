@@ -352,12 +352,19 @@ module ol_mbist
   test_op_t            inj_op;
   logic                inj_ready;
   logic [MAX_MEMS-1:0] resp_fence;
+  logic [MAX_MEMS-1:0] mem_in_service;
   row_req_t            row_req;
   logic                row_svc;
   logic                row_done;
   row_result_e         row_result;
   logic                svc_done;
   logic                soft_repair_event;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < MAX_MEMS; idx++) begin
+      mem_in_service[idx] = (idx < NUM_MEMS) && (collar_stat[idx].mode == CM_SERVICE);
+    end
+  end
 
   ol_online #(
     .NUM_MEMS (NUM_MEMS),
@@ -371,6 +378,7 @@ module ol_mbist
     .abort_i              (infield_abort),
     .cfg_i                (cfg),
     .pending_i            (cfg_pending),
+    .in_service_i         (mem_in_service),
     .apply_o              (infield_apply),
     .busy_o               (infield_busy),
     .done_o               (infield_done),

@@ -26,6 +26,7 @@ module ol_online
     input  logic                    abort_i,
     input  cfg_t                    cfg_i,
     input  apply_t                  pending_i,
+    input  logic     [MAX_MEMS-1:0] in_service_i,
     output apply_t                  apply_o,
     output logic                    busy_o,
     output logic                    done_o,
@@ -303,20 +304,20 @@ module ol_online
         end
       end
 
-      // One memory per cycle, skipping those that are out of the group or over the budget. A
-      // pending power commit applies here first, with no window open.
+      // One memory per cycle, skipping those that are out of the group, over the budget or not in
+      // service. A pending power commit applies here first, with no window open.
       OL_SELECT: begin
         if (abort_now) begin
           state_d = OL_END;
         end else if (!pending_i.power) begin
-          if (mem_in_group && !mem_over_budget) begin
+          if (mem_in_group && !mem_over_budget && in_service_i[mem_q]) begin
             base_d = '0;
             first_d = 1'b1;
             cancel_d = 1'b0;
             reopen_d = 1'b0;
             state_d = OL_OPEN;
           end else begin
-            if (mem_in_group) begin
+            if (mem_in_group && mem_over_budget && in_service_i[mem_q]) begin
               verdict_we_o = mem_mask;
               verdict_o = VERDICT_SKIPPED;
             end
@@ -715,6 +716,7 @@ module ol_online
              march_run_o.last_index == march_run_o.base_index + WIN_SPAN, clk_i, rst_ni)
   `OL_ASSERT(a_start_open, march_start_o |-> open_q && !march_busy_i, clk_i, rst_ni)
   `OL_ASSERT(a_mem_used, busy_o |-> MEMS_USED[mem_q], clk_i, rst_ni)
+  `OL_ASSERT(a_window_in_service, open_q |-> in_service_i[mem_q], clk_i, rst_ni)
   `OL_ASSERT(a_done_pulse, done_o |=> !done_o, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
   `OL_COVER(c_slide, inj_issue && inj_op_o.kind == OP_WIN_SLIDE, clk_i, rst_ni)
