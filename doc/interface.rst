@@ -653,6 +653,11 @@ register is left alone and the close still restores the words. The request is th
 the close is done, and only the case without a free entry raises the repair interrupt. A
 software repair does not depend on ``SOFT_REPAIR``.
 
+A repair window counts under the power budget with the memory's weight. A request for a memory
+whose weight alone exceeds the active budget is refused, when it is written or when a power
+commit puts the memory over the budget before its repair window has started. With no run active,
+a power commit waits until the repair window has ended.
+
 The repair window needs the test bus, so it starts at a point where no test operation is being
 issued:
 

@@ -358,11 +358,14 @@ module ol_mbist
   logic                row_done;
   row_result_e         row_result;
   logic                svc_done;
+  logic                svc_active;
+  logic [MAX_MEMS-1:0] mem_over_budget;
   logic                soft_repair_event;
 
   always_comb begin
     for (int unsigned idx = 0; idx < MAX_MEMS; idx++) begin
       mem_in_service[idx] = (idx < NUM_MEMS) && (collar_stat[idx].mode == CM_SERVICE);
+      mem_over_budget[idx] = BUDGET_W'(cfg.weight[idx]) > cfg.budget;
     end
   end
 
@@ -410,6 +413,7 @@ module ol_mbist
     .svc_req_i            (svc_req),
     .svc_grant_i          (svc_grant),
     .svc_done_o           (svc_done),
+    .svc_active_o         (svc_active),
     .soft_repaired_o      (soft_repaired),
     .soft_exhausted_o     (soft_exhausted),
     .repair_event_o       (soft_repair_event)
@@ -710,6 +714,8 @@ module ol_mbist
     .sw_status_o   (sw_repair_status),
     .mem_busy_i    (run_mask & {MAX_MEMS{run_active}}),
     .mem_offline_i (mem_offline),
+    .over_budget_i (mem_over_budget),
+    .svc_active_i  (svc_active),
     .repair_event_o (repair_exhausted)
   );
 

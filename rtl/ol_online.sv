@@ -66,6 +66,7 @@ module ol_online
     input  row_req_t                   svc_req_i,
     input  logic                       svc_grant_i,
     output logic                       svc_done_o,
+    output logic                       svc_active_o,
     output logic        [MAX_MEMS-1:0] soft_repaired_o,
     output logic        [MAX_MEMS-1:0] soft_exhausted_o,
     output logic                       repair_event_o
@@ -217,6 +218,13 @@ module ol_online
   assign svc_mask = MAX_MEMS'(1) << svc_req_i.mem;
   assign svc_state = state_q inside {SV_OPEN, SV_FENCE, SV_WAIT, SV_UPDATE, SV_CLOSE, SV_CLOSING};
 
+  // A request whose memory is over the budget is refused by the repair controller while it waits
+  logic svc_over_budget;
+  logic svc_serve;
+
+  assign svc_over_budget = over_budget[svc_req_i.mem];
+  assign svc_serve = svc_req_i.valid && !svc_inside_q && !abort_now && !svc_over_budget;
+
   // Window command toward the engine
   always_comb begin
     inj_op_o = '0;
@@ -298,7 +306,7 @@ module ol_online
           log_d = log_i;
           exhausted_d = exhausted_q & ~in_group;
           state_d = OL_SELECT;
-        end else if (svc_req_i.valid && svc_grant_i) begin
+        end else if (svc_req_i.valid && svc_grant_i && !svc_over_budget) begin
           svc_return_d = SVC_TO_IDLE;
           state_d = SV_OPEN;
         end
@@ -382,12 +390,12 @@ module ol_online
           fail_rows_d = fail_rows_q;
           taken_d = 1'b0;
           state_d = OL_REPAIR;
-        end else if (svc_req_i.valid && !svc_inside_q && !abort_now && !svc_same_mem) begin
+        end else if (svc_serve && !svc_same_mem) begin
           svc_return_d = SVC_TO_BOUNDARY;
           state_d = SV_OPEN;
-        end else if (svc_req_i.valid && !svc_inside_q && !abort_now && svc_in_window) begin
+        end else if (svc_serve && svc_in_window) begin
           state_d = OL_SVC_ROW;
-        end else if (svc_req_i.valid && !svc_inside_q && !abort_now) begin
+        end else if (svc_serve) begin
           svc_close_d = 1'b1;
           reopen_d = !last_window;
           state_d = OL_CLOSE;
@@ -684,6 +692,7 @@ module ol_online
   assign busy_o = walk_active;
   assign fail_o = done_o && any_fail_q;
   assign window_mem_o = (!walk_active || state_q inside {OL_SELECT, OL_END}) ? '0 : mem_mask;
+  assign svc_active_o = svc_state || svc_close_q || svc_inside_q || state_q == OL_SVC_ROW;
   assign soft_repaired_o = repaired_q;
   assign soft_exhausted_o = exhausted_q;
   assign repair_event_o = repair_event_q;

@@ -58,6 +58,8 @@ module ol_repair
     output rep_status_e                sw_status_o,
     input  logic        [MAX_MEMS-1:0] mem_busy_i,
     input  logic        [MAX_MEMS-1:0] mem_offline_i,
+    input  logic        [MAX_MEMS-1:0] over_budget_i,
+    input  logic                       svc_active_i,
     output logic                       repair_event_o
 );
 
@@ -271,7 +273,7 @@ module ol_repair
   logic sw_in_service;
 
   assign sw_in_service = !mem_offline_i[sw_repair_i.mem] && sw_repair_i.target == REP_ROW_ANY &&
-      loaded_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem];
+      loaded_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem] && !over_budget_i[sw_repair_i.mem];
   assign sw_exhausted = sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en &&
       image_q[sw_req_q.mem].row1_en;
 
@@ -320,14 +322,15 @@ module ol_repair
     end
 
     // A repair window ends with its close, and a collar reset refuses what is still waiting. A
-    // claim in the cycle the request was taken also refuses it, before any window can start,
-    // because the scheduler claims nothing while the request waits.
+    // claim in the cycle the request was taken, or a power commit that leaves the memory over
+    // the budget while the request waits, also refuses it before any window can start.
     if (sw_pend_q && sw_svc_q) begin
       if (svc_done_i) begin
         sw_pend_d = 1'b0;
         sw_result_d = svc_taken_q ? REP_ST_DONE : REP_ST_REFUSED;
         repair_event_d = svc_event_q;
-      end else if (!loaded_i[sw_req_q.mem] || mem_offline_i[sw_req_q.mem]) begin
+      end else if (!loaded_i[sw_req_q.mem] || mem_offline_i[sw_req_q.mem] ||
+                   (over_budget_i[sw_req_q.mem] && !svc_active_i)) begin
         sw_pend_d = 1'b0;
         sw_result_d = REP_ST_REFUSED;
       end

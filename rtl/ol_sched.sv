@@ -720,7 +720,9 @@ module ol_sched
   // Outputs
   always_comb begin
     if (state_q == ST_IDLE || state_q == ST_BOOT) begin
+      // A repair window counts under the budget, so a power commit waits for its end
       apply_o = '1;
+      apply_o.power = !svc_pending_i;
     end else begin
       apply_o = '0;
       apply_o.alg = state_q == ST_START;
@@ -836,7 +838,7 @@ module ol_sched
              clk_i, rst_ni)
   `OL_ASSERT(a_fit_power, state_q inside {ST_FORM, ST_RECALC} |-> $stable(fit_power), clk_i, rst_ni)
   `OL_ASSERT(a_hold_in_batch, march_hold_o |-> run_type_o == RUN_PROD, clk_i, rst_ni)
-  `OL_ASSERT(a_apply_idle, !run_active_o |-> apply_o == '1, clk_i, rst_ni)
+  `OL_ASSERT(a_apply_idle, !run_active_o && !svc_pending_i |-> apply_o == '1, clk_i, rst_ni)
   `OL_ASSERT(a_done_ends_run, done_event_o |-> !run_active_o, clk_i, rst_ni)
   `OL_ASSERT(a_fail_with_done, fail_event_o |-> done_event_o, clk_i, rst_ni)
   `OL_ASSERT(a_refused_on_start, cmd_refused_o |-> $past(cmd_i.start), clk_i, rst_ni)
