@@ -639,7 +639,9 @@ request for a free row when both entries are enabled is refused and raises the r
 The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request (busy,
 done or refused) shows in ``STATUS``. Only a write while a request is still busy is refused with
 ``pslverr_o``. A memory in reset or without its repair loaded refuses the request, and so does a
-``mem_rst_ni`` that arrives while the request is still busy.
+``mem_rst_ni`` that arrives while the request is still busy. A request that enables a row entry
+(targets 0 and 1 with the enable bit, and target 3) with a row at or above the memory's row
+count is refused without the repair interrupt, on every path.
 
 A row repair of a memory in service is applied through a repair window, because the spare row
 holds no data yet. The collar saves the row's words (``2**col_bits`` consecutive words starting

@@ -271,6 +271,12 @@ module ol_repair
 
   // A memory in service takes only a new row repair in a free entry, through a repair window.
   logic sw_in_service;
+  logic sw_row_range;
+
+  // A row beyond the memory's rows would remap the row its low bits name
+  assign sw_row_range = sw_repair_i.target == REP_IO ||
+      (!sw_repair_i.enable && sw_repair_i.target != REP_ROW_ANY) ||
+      (sw_repair_i.value & ~row_mask(sw_repair_i.mem)) == '0;
 
   assign sw_in_service = !mem_offline_i[sw_repair_i.mem] && sw_repair_i.target == REP_ROW_ANY &&
       loaded_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem] && !over_budget_i[sw_repair_i.mem];
@@ -306,7 +312,9 @@ module ol_repair
 
     // Software requests. One is taken at a time and the register file refuses the rest.
     if (sw_repair_i.valid && !sw_pend_q) begin
-      if (mem_offline_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem]) begin
+      if (!sw_row_range) begin
+        sw_result_d = REP_ST_REFUSED;
+      end else if (mem_offline_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem]) begin
         sw_pend_d = 1'b1;
         sw_svc_d  = 1'b0;
         sw_req_d  = sw_repair_i;
