@@ -283,9 +283,10 @@ clears its first-fail record. Later windows start the engine without ``run_start
 keeps the first fail over all windows. When the close is home the verdict is fail if the record
 is valid and pass otherwise.
 
-The fence wait is the window boundary. The walk holds ``apply_o.alg`` and ``apply_o.window``
-high while it waits, and takes the algorithm, background and ``either_down`` of the next window
-from the active configuration after the wait. A power commit is different, because it could take
+The fence wait is the window boundary. Once the window's soft repair and rerun are done, the walk
+raises ``apply_o.alg`` and ``apply_o.window`` for the cycle it leaves ``OL_BOUNDARY``, and takes
+the algorithm, background, ``either_down`` and ``SOFT_REPAIR`` of the next window from the
+active configuration at its slide or open. A power commit is different, because it could take
 the memory under test out of the group or put its weight over the budget while the window holds
 ops in flight. When ``pending_i.power`` is set at the end of the fence wait, the walk closes the
 window instead of sliding it, raises ``apply_o.power`` for one cycle once the close is home, and
@@ -301,8 +302,8 @@ Soft repair
 While a window is open the walk collects the rows of the failing compares of its memory as a
 four-bit set, indexed by ``(addr - base) >> C``, and clears the set when the engine starts on the
 window. The fence wait is followed by ``OL_BOUNDARY``, where every compare of the window is in.
-With ``SOFT_REPAIR`` set and a failing row, the walk goes to ``OL_REPAIR`` and asks
-``ol_repair`` for one row at a time, lowest first. ``ROW_TAKEN`` sets the memory's soft-repaired
+With the window's own ``SOFT_REPAIR`` value (taken at its open or slide) set and a failing row,
+the walk goes to ``OL_REPAIR`` and asks ``ol_repair`` for one row at a time, lowest first. ``ROW_TAKEN`` sets the memory's soft-repaired
 bit, ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` set its exhausted bit and pulse the repair event. Once
 the set is empty, a window that took a spare runs again from ``OL_START`` with ``rerun`` set,
 which keeps the first-fail record (no ``run_start``) and the window's algorithm. The next

@@ -750,8 +750,11 @@ when its rows were repaired and the rerun passed. ``MEM_STATUS`` shows whether a
 run. Both bits of the in-field group's memories clear when the run starts. ``REPAIR_W0`` and
 ``REPAIR_W1`` show the register after the repair.
 
-The rerun uses the window's algorithm, background and direction, even when the window boundary
-has just moved new values of them to the active copy. The new values apply from the next window.
+A window uses the ``SOFT_REPAIR`` value, algorithm, background and direction that were active
+when it opened or slid into place, and so does its rerun. At a window boundary the algorithm and
+window groups move to the active copy only once the window's repair and rerun are done, so the
+microcode bank of the rerun stays protected from writes, and new values apply from the next
+window.
 An abort that arrives during the repair lets the update in progress complete. The remaining
 failing rows then get no spare, the rerun is skipped and the window closes.
 

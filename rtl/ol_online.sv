@@ -159,6 +159,7 @@ module ol_online
   bg_e background_d, background_q;
   logic either_down_d, either_down_q;
   logic log_d, log_q;
+  logic soft_d, soft_q;
   logic [ROWS_W-1:0] fail_rows_d, fail_rows_q;
   logic rerun_d, rerun_q;
   logic taken_d, taken_q;
@@ -225,6 +226,11 @@ module ol_online
   assign svc_over_budget = over_budget[svc_req_i.mem];
   assign svc_serve = svc_req_i.valid && !svc_inside_q && !abort_now && !svc_over_budget;
 
+  // The window's own soft-repair enable is the one active at its open or slide
+  logic repair_due;
+
+  assign repair_due = !rerun_q && soft_q && fail_rows_q != '0 && !abort_now;
+
   // Window command toward the engine
   always_comb begin
     inj_op_o = '0;
@@ -274,6 +280,7 @@ module ol_online
     background_d = background_q;
     either_down_d = either_down_q;
     log_d = log_q;
+    soft_d = soft_q;
     fail_rows_d = fail_rows_q;
     rerun_d = rerun_q;
     taken_d = taken_q;
@@ -342,6 +349,7 @@ module ol_online
         alg_d = cfg_i.alg;
         background_d = cfg_i.background;
         either_down_d = cfg_i.either_down;
+        soft_d = cfg_i.soft_repair;
         if (inj_ready_i) begin
           open_d = 1'b1;
           state_d = OL_START;
@@ -366,9 +374,10 @@ module ol_online
         end
       end
 
-      // Window boundary: the algorithm and window groups move while we wait for the fence. A
-      // power commit could take the memory out of the budget with the window open, so we close
-      // the window, apply it with nothing in flight and open the next window afresh.
+      // Window boundary. The algorithm and window groups move in OL_BOUNDARY once the window's
+      // repair and rerun are done, so the rerun still finds its own microcode bank. A power
+      // commit could take the memory out of the budget with the window open, so we close the
+      // window, apply it with nothing in flight and open the next window afresh.
       OL_WAIT: begin
         if (fence_seen_q && resp_idle_i[mem_q]) begin
           state_d = OL_BOUNDARY;
@@ -386,7 +395,7 @@ module ol_online
             repair_event_d = 1'b1;
           end
         end
-        if (!rerun_q && cfg_i.soft_repair && fail_rows_q != '0 && !abort_now) begin
+        if (repair_due) begin
           fail_rows_d = fail_rows_q;
           taken_d = 1'b0;
           state_d = OL_REPAIR;
@@ -495,6 +504,7 @@ module ol_online
           alg_d = cfg_i.alg;
           background_d = cfg_i.background;
           either_down_d = cfg_i.either_down;
+          soft_d = cfg_i.soft_repair;
           if (inj_ready_i) begin
             svc_landed_d = svc_landed_q | (svc_inside_q & svc_leaving);
             base_d = base_q + MAX_ADDR_W'(WIN_SLIDE);
@@ -620,6 +630,7 @@ module ol_online
       background_q <= BG_SOLID;
       either_down_q <= 1'b0;
       log_q <= 1'b0;
+      soft_q <= 1'b0;
       fail_rows_q <= '0;
       rerun_q <= 1'b0;
       taken_q <= 1'b0;
@@ -645,6 +656,7 @@ module ol_online
       background_q <= background_d;
       either_down_q <= either_down_d;
       log_q <= log_d;
+      soft_q <= soft_d;
       fail_rows_q <= fail_rows_d;
       rerun_q <= rerun_d;
       taken_q <= taken_d;
@@ -681,8 +693,8 @@ module ol_online
   always_comb begin
     apply_o = '0;
     apply_o.power = state_q inside {OL_SELECT, OL_APPLY};
-    apply_o.alg = state_q == OL_WAIT;
-    apply_o.window = state_q == OL_WAIT;
+    apply_o.alg = state_q == OL_BOUNDARY && !repair_due;
+    apply_o.window = state_q == OL_BOUNDARY && !repair_due;
   end
 
   // A repair window with no run leaves the walk idle
