@@ -655,6 +655,12 @@ register is left alone and the close still restores the words. The request is th
 the close is done, and only the case without a free entry raises the repair interrupt. A
 software repair does not depend on ``SOFT_REPAIR``.
 
+``rst_ni`` alone drops a busy software repair without an outcome, and ``STATUS`` then shows no
+request. The collar's register holds either the old or the new entry, because an update is
+applied whole or not at all, and ``REPAIR_W0`` and ``REPAIR_W1`` show which once the image has
+been refreshed after the reset. A repair window that was open is restored by the collar on its
+own.
+
 A repair window counts under the power budget with the memory's weight. A request for a memory
 whose weight alone exceeds the active budget is refused, when it is written or when a power
 commit puts the memory over the budget before its repair window has started. With no run active,
