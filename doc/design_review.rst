@@ -152,3 +152,138 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - medium
      - A software repair of a memory that a run is testing waits until its batch has ended.
      - ``sw_repair_mid_run``
+
+Soft repair and software repair
+-------------------------------
+
+A third reading covered the change that added soft repair in operation and software repair of
+memories in service. It worked cases through the specification and the unit contracts of the
+repair chain, ``ol_repair``, ``ol_online`` and the collar's window and repair windows, and added
+the cases R3-1 to R3-12. The fix column gives the proposed fix until the plan is updated.
+
+We also recomputed the in-field budget. With the steal rule and a refused request held into the
+next cycle, a window access takes 1.86 cycles on average at 50 % load, so a fault-free walk over
+memory 0 takes about 1,023 windows of 88 accesses and some 17 idle cycles each, or 184,000
+cycles. That leaves about 36,000 cycles of the 220,000-cycle target. Each spare taken adds one
+chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 180 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - R3-1
+     - Memory 2 is dirty with entry 0 on row 0x10. Software clears entry 0 through ``SW_REPAIR``,
+       writes word 0x40 and writes ``RELEASE`` while the chain operation is still busy. The
+       update then remaps a row of a memory in service with no window, and the next read of
+       0x40 returns the array row instead of the write.
+     - high
+     - ``RELEASE`` of a memory whose software repair is busy is refused. The specification says
+       that a repair change of a dirty memory voids the data of the rows it remaps, so software
+       writes them after ``STATUS`` shows the request done.
+     - planned ``sw_repair_release_busy``
+   * - R3-2
+     - The specification picks the software repair case by the activity when the request
+       arrives. A request for row 0x10 (two column bits) arrives just after the boundary of the
+       window at 0x40. It counts as inside the live window, so the register changes at the next
+       boundary, after the slide to 0x44 has put the row back in service, and a read of 0x40
+       returns the spare row.
+     - medium
+     - The case is picked at the window boundary that serves the request, as ``ol_online``
+       does. A request that arrives after the last boundary of the walk runs once the walk has
+       ended.
+     - planned ``infield_sw_repair_after_boundary``
+   * - R3-3
+     - ``SW_REPAIR`` asks for row 0x100 of a memory with 64 rows. The row open's index lies
+       above the word count, so the collar may drop it, while the macro compares only its own
+       row bits and remaps row 0 without redirecting it. ``REPAIR_W0`` shows a row the memory
+       does not have.
+     - medium
+     - A request for a row at or above the memory's row count is refused without the repair
+       interrupt, for every target and mode.
+     - planned ``sw_repair_row_range``
+   * - R3-4
+     - A request for row 0x11 is served at the boundary of the window at 0x40 and takes entry 0,
+       but the row stays redirected until the slide to 0x48. At the boundary of 0x44 the request
+       is still valid, is served again, gets ``ROW_IN_SPARE`` and ends as refused. An abort in
+       the window at 0x44 does the same, because an aborted walk runs the request again after
+       the walk.
+     - medium
+     - ``ol_online`` records that the update was made and its result. Later boundaries and an
+       abort only wait for the slide or close that restores the row, and the request ends with
+       that result.
+     - planned ``infield_sw_repair_staying_row``
+   * - R3-5
+     - A window runs from microcode bank 0 while an ``ALG`` commit to bank 1 is pending. The
+       window fails and the commit applies at its fence wait, so bank 0 is writable again during
+       the spare-row update. A write to ``UCODE0[0]`` then changes the rerun, which runs the
+       window's algorithm from bank 0 and fails on a good repair.
+     - medium
+     - Writes to the bank of the window's algorithm are refused until the window's rerun has
+       ended.
+     - planned ``infield_rerun_ucode_write``
+   * - R3-6
+     - Memory 3 has weight 8 and the budget is 4. A software repair of memory 3 in service runs a
+       repair window at once, so a memory whose weight alone exceeds the budget has save and
+       restore operations in flight, and the weight-sum assertion fires.
+     - medium
+     - A repair window counts the memory's weight, and a request for a memory whose weight alone
+       exceeds the active budget is refused.
+     - planned ``sw_repair_over_budget``
+   * - R3-7
+     - An in-field run reaches memory 5, left dirty by a production run, since nothing says the
+       walk skips it. A software repair of the dirty memory has no batch to wait for and remaps
+       row 0x10 in the middle of an element of the window at 0x40. A functional write to a
+       redirected word of a dirty memory may also go to the macro and be overwritten by the
+       close.
+     - medium
+     - The walk passes over a memory that is not in service and leaves its verdict at none, so
+       no window is ever open on a claimed or dirty collar.
+     - planned ``infield_dirty_member``
+   * - R3-8
+     - Memory 0 has a bit stuck in every word and soft repair is on. The first window takes both
+       spares, and every later window has two failing rows with no free entry. ``ol_repair``
+       still runs a capture and a rotation for each, about 1.09 million cycles in all, and even
+       the one-memory build needs about 257,000 cycles for the walk.
+     - medium
+     - ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` are decided from the image without a chain operation.
+       The specification states that the 220,000-cycle target holds for a walk that takes no
+       spare.
+     - planned ``infield_soft_repair_column_time``
+   * - R3-9
+     - ``SOFT_REPAIR`` is set, and a commit that clears it arrives during a window that then
+       fails. The walk applies the commit at the fence wait and repairs nothing, but the
+       specification's "enabled for the window" repairs the window.
+     - low
+     - The window keeps the ``SOFT_REPAIR`` value it opened with, as its rerun keeps the
+       window's algorithm, and the specification says so.
+     - planned ``infield_soft_repair_commit``
+   * - R3-10
+     - ``rst_ni`` pulses while a software repair is busy. The specification gives neither the
+       request's outcome in ``STATUS`` nor whether the entry was written, which depends on the
+       step the reset met.
+     - low
+     - The specification states that ``rst_ni`` drops a busy request without an outcome and that
+       ``REPAIR_W0`` shows after the scan whether the entry was written.
+     - planned ``sw_repair_rst_ctrl``
+   * - R3-11
+     - ``mem_rst_ni`` arrives after ``ol_repair`` has decided a row repair from an image with
+       entry 0 enabled. The reset segments return zero bits, so ``a_image_tracks_chain`` fires
+       in a legal reset test even though the update is cancelled.
+     - low
+     - The assertion checks only a target whose repair-loaded flag stays set from the capture to
+       the end of the rotation.
+     - planned ``infield_memrst_row_repair``
+   * - R3-12
+     - A test cannot check the codes of ``STATUS[13:12]``, the states offline and repairing in
+       ``MEM_STATUS``, or ``SW_REPAIR`` target 3 with enable clear. A failing fuse-repaired row
+       raises the repair interrupt under Soft repair but is missing from the interrupt table.
+     - low
+     - The specification gives every code and state with the event that sets it, and the
+       interrupt table lists a fail in a row that an enabled entry already names.
+     - planned register checks in ``sw_repair_in_service_refused`` and
+       ``infield_soft_repair_spare_fail``
