@@ -159,7 +159,8 @@ Soft repair and software repair
 A third reading covered the change that added soft repair in operation and software repair of
 memories in service. It worked cases through the specification and the unit contracts of the
 repair chain, ``ol_repair``, ``ol_online`` and the collar's window and repair windows, and added
-the cases R3-1 to R3-12. The fix column gives the proposed fix until the plan is updated.
+the cases R3-1 to R3-12. The fix column gives the fix as it was built, except for R3-12, whose
+fix is still the proposal.
 
 We also recomputed the in-field budget. With the steal rule and a refused request held into the
 next cycle, a window access takes 1.86 cycles on average at 50 % load, so a fault-free walk over
@@ -182,9 +183,9 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        update then remaps a row of a memory in service with no window, and the next read of
        0x40 returns the array row instead of the write.
      - high
-     - ``RELEASE`` of a memory whose software repair is busy is refused. The specification says
-       that a repair change of a dirty memory voids the data of the rows it remaps, so software
-       writes them after ``STATUS`` shows the request done.
+     - ``RELEASE`` naming the memory of a busy software repair is refused with ``pslverr_o``
+       (``ol_apb``). The specification says that a change to a dirty memory moves no data, so
+       software rewrites the remapped rows once ``STATUS`` shows done.
      - planned ``sw_repair_release_busy``
    * - R3-2
      - The specification picks the software repair case by the activity when the request
@@ -193,9 +194,9 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        boundary, after the slide to 0x44 has put the row back in service, and a read of 0x40
        returns the spare row.
      - medium
-     - The case is picked at the window boundary that serves the request, as ``ol_online``
-       does. A request that arrives after the last boundary of the walk runs once the walk has
-       ended.
+     - The specification now picks the case at the window boundary that serves the request, as
+       ``ol_online`` already did. A request that arrives after the walk's last boundary runs
+       once the walk has ended.
      - planned ``infield_sw_repair_after_boundary``
    * - R3-3
      - ``SW_REPAIR`` asks for row 0x100 of a memory with 64 rows. The row open's index lies
@@ -203,8 +204,8 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        row bits and remaps row 0 without redirecting it. ``REPAIR_W0`` shows a row the memory
        does not have.
      - medium
-     - A request for a row at or above the memory's row count is refused without the repair
-       interrupt, for every target and mode.
+     - ``ol_repair`` refuses a request that enables a row entry with a row at or above the
+       memory's row count, without the repair interrupt, in and out of service.
      - planned ``sw_repair_row_range``
    * - R3-4
      - A request for row 0x11 is served at the boundary of the window at 0x40 and takes entry 0,
@@ -213,9 +214,10 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        the window at 0x44 does the same, because an aborted walk runs the request again after
        the walk.
      - medium
-     - ``ol_online`` records that the update was made and its result. Later boundaries and an
-       abort only wait for the slide or close that restores the row, and the request ends with
-       that result.
+     - No change to the RTL: ``ol_online`` keeps ``svc_inside`` from the update until the
+       restoring slide or close, serves no request while it is set, and ``ol_repair`` ends the
+       request with the update's result. The specification now says that such a request is
+       served once and is done by that slide or close, also under an abort.
      - planned ``infield_sw_repair_staying_row``
    * - R3-5
      - A window runs from microcode bank 0 while an ``ALG`` commit to bank 1 is pending. The
@@ -223,16 +225,18 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        the spare-row update. A write to ``UCODE0[0]`` then changes the rerun, which runs the
        window's algorithm from bank 0 and fails on a good repair.
      - medium
-     - Writes to the bank of the window's algorithm are refused until the window's rerun has
-       ended.
+     - The walk moves the algorithm and window groups at the boundary only once the window's
+       repair and rerun are done, so the rerun's bank is still the active one and writes to it
+       are refused.
      - planned ``infield_rerun_ucode_write``
    * - R3-6
      - Memory 3 has weight 8 and the budget is 4. A software repair of memory 3 in service runs a
        repair window at once, so a memory whose weight alone exceeds the budget has save and
        restore operations in flight, and the weight-sum assertion fires.
      - medium
-     - A repair window counts the memory's weight, and a request for a memory whose weight alone
-       exceeds the active budget is refused.
+     - A repair window counts the memory's weight. A request for a memory whose weight alone
+       exceeds the active budget is refused when written, or while it waits for its window, and
+       with no run active a power commit waits for the end of a repair window.
      - planned ``sw_repair_over_budget``
    * - R3-7
      - An in-field run reaches memory 5, left dirty by a production run, since nothing says the
@@ -241,8 +245,9 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        redirected word of a dirty memory may also go to the macro and be overwritten by the
        close.
      - medium
-     - The walk passes over a memory that is not in service and leaves its verdict at none, so
-       no window is ever open on a claimed or dirty collar.
+     - The walk passes over a member that is not in service and leaves its verdict at none
+       (``ol_online`` ``in_service_i``), so no window is ever open on a claimed or dirty
+       collar.
      - planned ``infield_dirty_member``
    * - R3-8
      - Memory 0 has a bit stuck in every word and soft repair is on. The first window takes both
@@ -250,33 +255,35 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        still runs a capture and a rotation for each, about 1.09 million cycles in all, and even
        the one-memory build needs about 257,000 cycles for the walk.
      - medium
-     - ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` are decided from the image without a chain operation.
-       The specification states that the 220,000-cycle target holds for a walk that takes no
-       spare.
+     - ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` are answered from the image within two cycles and
+       without a chain operation. The target stays unconditional, since a memory takes at most
+       two spares and so at most two rotations and reruns.
      - planned ``infield_soft_repair_column_time``
    * - R3-9
      - ``SOFT_REPAIR`` is set, and a commit that clears it arrives during a window that then
        fails. The walk applies the commit at the fence wait and repairs nothing, but the
        specification's "enabled for the window" repairs the window.
      - low
-     - The window keeps the ``SOFT_REPAIR`` value it opened with, as its rerun keeps the
-       window's algorithm, and the specification says so.
+     - The window keeps the ``SOFT_REPAIR`` value that was active at its open or slide, as its
+       rerun keeps the window's algorithm, and the specification says so.
      - planned ``infield_soft_repair_commit``
    * - R3-10
      - ``rst_ni`` pulses while a software repair is busy. The specification gives neither the
        request's outcome in ``STATUS`` nor whether the entry was written, which depends on the
        step the reset met.
      - low
-     - The specification states that ``rst_ni`` drops a busy request without an outcome and that
-       ``REPAIR_W0`` shows after the scan whether the entry was written.
+     - The specification states that ``rst_ni`` drops a busy request without an outcome, that
+       the update is applied whole or not at all, and that ``REPAIR_W0`` and ``REPAIR_W1`` show
+       after the image refresh whether the entry was written.
      - planned ``sw_repair_rst_ctrl``
    * - R3-11
      - ``mem_rst_ni`` arrives after ``ol_repair`` has decided a row repair from an image with
        entry 0 enabled. The reset segments return zero bits, so ``a_image_tracks_chain`` fires
        in a legal reset test even though the update is cancelled.
      - low
-     - The assertion checks only a target whose repair-loaded flag stays set from the capture to
-       the end of the rotation.
+     - No change was needed: the assertion already compares only while the target's
+       repair-loaded flag is set and no cancel has been latched, and the flag falls with the
+       isolation, before the collars' segments are reset.
      - planned ``infield_memrst_row_repair``
    * - R3-12
      - A test cannot check the codes of ``STATUS[13:12]``, the states offline and repairing in
