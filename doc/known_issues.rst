@@ -25,9 +25,6 @@ Features not yet built
      - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
        the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
        and passes but is not part of ``make ci``.
-   * - The four-instance JTAG chain at the top level
-     - The TAP was run in a chain of four instances only in a bench outside the test suite. No
-       committed test runs four instances of ``ol_mbist``.
 
 Tests planned from the window models
 ------------------------------------
