@@ -1468,3 +1468,296 @@ int olm_fuse_word(int index, int valid_record, int row0_en, int row0, int row1_e
   word1 |= parity << OL_FUSE_W1_PARITY_SHIFT;
   return (int)(index == 0 ? word0 : word1);
 }
+
+/* Soft repair in an in-field walk. A window whose compares failed takes the lowest free row
+   entry of the memory's own register for each failing row in ascending order, then runs its
+   elements once more if it took one. The slide or close restores the saved words through the
+   new mapping, so they land in the spare row. */
+#define SOFT_MAX_ROWS 64
+
+struct soft_result {
+  int repaired;
+  int exhausted;
+  int reruns;
+  int rerun_fails;
+  int count;
+  int rows[SOFT_MAX_ROWS];
+  int entries[SOFT_MAX_ROWS];
+};
+
+static struct soft_result soft_results[MAX_MEMS];
+
+static int row_of(const struct memory *mem, int addr)
+{
+  return (addr >> mem->col_bits) & row_mask(mem);
+}
+
+static int entry_naming(const struct memory *mem, int row)
+{
+  int k;
+
+  for (k = 0; k < SPARE_ROWS; k++) {
+    if (mem->row_en[k] && (mem->row[k] & row_mask(mem)) == row) {
+      return k;
+    }
+  }
+  return -1;
+}
+
+static int free_entry(const struct memory *mem)
+{
+  int k;
+
+  for (k = 0; k < SPARE_ROWS; k++) {
+    if (!mem->row_en[k]) {
+      return k;
+    }
+  }
+  return -1;
+}
+
+/* One pass of the program over the eight words at base. Returns a mask of the window's word
+   offsets whose compares failed. */
+static unsigned window_pass(int m, int base, int alg, int background, int either_down)
+{
+  struct memory *mem = &mems[m];
+  unsigned failing = 0;
+  int element;
+
+  for (element = 0; element < NUM_ELEMS; element++) {
+    unsigned word = (unsigned)olm_program_word(alg, element);
+    unsigned order = word & 0x3u;
+    int ops = (int)((word >> OL_UC_COUNT_SHIFT) & 0x3u) + 1;
+    int n;
+
+    if (order == OL_UC_ORDER_EITHER) {
+      order = either_down ? OL_UC_ORDER_DOWN : OL_UC_ORDER_UP;
+    }
+    for (n = 0; n < WINDOW_WORDS; n++) {
+      int offset = order == OL_UC_ORDER_DOWN ? WINDOW_WORDS - 1 - n : n;
+      int addr = base + offset;
+      int step;
+      for (step = 0; step < ops; step++) {
+        uint64_t polarity = (word & OL_UC_POL_ONE(step)) ? ~0ull : 0;
+        uint64_t data =
+            (background_word(mem, background, addr) ^ polarity) & width_mask(mem->width);
+        if (!(word & OL_UC_KIND_READ(step))) {
+          write_word(mem, addr, data, ~0ull);
+          continue;
+        }
+        if (((read_word(mem, addr) ^ data) & width_mask(mem->width)) != 0) {
+          failing |= 1u << offset;
+        }
+        compare(m, addr, element, step, data, 0, 0);
+      }
+    }
+    if (word & OL_UC_LAST) {
+      break;
+    }
+  }
+  return failing;
+}
+
+static void soft_repair_window(int m, int base, unsigned failing, int alg, int background,
+                               int either_down)
+{
+  struct memory *mem = &mems[m];
+  struct soft_result *result = &soft_results[m];
+  int taken = 0;
+  int last_row = -1;
+  int offset;
+
+  for (offset = 0; offset < WINDOW_WORDS; offset++) {
+    int row = row_of(mem, base + offset);
+    int k;
+    if (!((failing >> offset) & 1) || row == last_row) {
+      continue;
+    }
+    last_row = row;
+    if (entry_naming(mem, row) >= 0 || (k = free_entry(mem)) < 0) {
+      result->exhausted = 1;
+      continue;
+    }
+    mem->row_en[k] = 1;
+    mem->row[k] = row;
+    if (result->count < SOFT_MAX_ROWS) {
+      result->rows[result->count] = row;
+      result->entries[result->count] = k;
+    }
+    result->count++;
+    result->repaired = 1;
+    taken++;
+  }
+
+  if (taken > 0) {
+    result->reruns++;
+    if (window_pass(m, base, alg, background, either_down) != 0) {
+      result->rerun_fails++;
+      result->exhausted = 1;
+    }
+  }
+}
+
+int olm_run_infield_soft(int mem, int alg, int background, int either_down, int soft)
+{
+  struct memory *target;
+  uint64_t saved[MAX_WORDS];
+  int words;
+  int base;
+
+  if (!valid_mem(mem, "olm_run_infield_soft") || alg < 0 || alg > 3 || background < 0 ||
+      background > 3 || (either_down & ~1) || (soft & ~1)) {
+    model_error("olm_run_infield_soft: memory %d, algorithm %d, background %d, either_down %d, "
+                "soft repair %d",
+                mem, alg, background, either_down, soft);
+    return -1;
+  }
+  target = &mems[mem];
+  words = words_of(target);
+  target->verdict = OL_VERDICT_PASS;
+  target->ff_valid = 0;
+  target->ff_addr = target->ff_element = target->ff_step = 0;
+  target->ff_expected = target->ff_actual = 0;
+  target->misr = 0;
+  memset(target->failmap, 0, sizeof target->failmap);
+  memset(&soft_results[mem], 0, sizeof soft_results[mem]);
+
+  for (base = 0; base + WINDOW_WORDS <= words; base += WINDOW_SLIDE) {
+    int first_new = base == 0 ? 0 : WINDOW_WORDS - WINDOW_SLIDE;
+    int last_window = base + WINDOW_SLIDE + WINDOW_WORDS > words;
+    int leaving = last_window ? WINDOW_WORDS : WINDOW_SLIDE;
+    unsigned failing;
+    int i;
+
+    for (i = first_new; i < WINDOW_WORDS; i++) {
+      saved[base + i] = read_word(target, base + i);
+    }
+    failing = window_pass(mem, base, alg, background, either_down);
+    if (soft && failing != 0) {
+      soft_repair_window(mem, base, failing, alg, background, either_down);
+    }
+    for (i = 0; i < leaving; i++) {
+      write_word(target, base + i, saved[base + i], ~0ull);
+    }
+  }
+  return 0;
+}
+
+static const struct soft_result *soft_record(int mem, const char *caller)
+{
+  return record(mem, caller) ? &soft_results[mem] : NULL;
+}
+
+int olm_soft_status(int mem)
+{
+  const struct soft_result *result = soft_record(mem, "olm_soft_status");
+  if (result == NULL) {
+    return -1;
+  }
+  return (result->repaired ? OL_MEMST_SOFT_REPAIRED : 0) | (result->exhausted ? OL_MEMST_SOFT_EXHAUSTED : 0);
+}
+
+int olm_soft_count(int mem)
+{
+  const struct soft_result *result = soft_record(mem, "olm_soft_count");
+  return result ? result->count : -1;
+}
+
+int olm_soft_row(int mem, int i)
+{
+  const struct soft_result *result = soft_record(mem, "olm_soft_row");
+  if (result == NULL || i < 0 || i >= result->count || i >= SOFT_MAX_ROWS) {
+    model_error("olm_soft_row: memory %d has no soft repair %d", mem, i);
+    return -1;
+  }
+  return result->rows[i];
+}
+
+int olm_soft_entry(int mem, int i)
+{
+  const struct soft_result *result = soft_record(mem, "olm_soft_entry");
+  if (result == NULL || i < 0 || i >= result->count || i >= SOFT_MAX_ROWS) {
+    model_error("olm_soft_entry: memory %d has no soft repair %d", mem, i);
+    return -1;
+  }
+  return result->entries[i];
+}
+
+int olm_soft_reruns(int mem)
+{
+  const struct soft_result *result = soft_record(mem, "olm_soft_reruns");
+  return result ? result->reruns : -1;
+}
+
+int olm_soft_rerun_fails(int mem)
+{
+  const struct soft_result *result = soft_record(mem, "olm_soft_rerun_fails");
+  return result ? result->rerun_fails : -1;
+}
+
+/* The repair register as REPAIR_W0 (index 0) and REPAIR_W1 (index 1) show it */
+int olm_repair_word(int mem, int index)
+{
+  const struct memory *entry;
+
+  if (!valid_mem(mem, "olm_repair_word")) {
+    return 0;
+  }
+  entry = &mems[mem];
+  return olm_fuse_word(index, 1, entry->row_en[0], entry->row[0], entry->row_en[1], entry->row[1],
+                       entry->io_en, entry->io);
+}
+
+/* A free-row software repair of a memory in service. The row's words are read through the old
+   mapping and written back through the new one, which is what the repair window does and what
+   the slide or close does when the row sits in the live in-field window. Returns the entry
+   taken, or -1 when both are in use. */
+int olm_sw_repair_free(int mem, int row)
+{
+  struct memory *target;
+  uint64_t saved[MAX_COLS];
+  int columns;
+  int first;
+  int k;
+  int c;
+
+  if (!valid_mem(mem, "olm_sw_repair_free")) {
+    return -1;
+  }
+  target = &mems[mem];
+  if (row < 0 || row > row_mask(target)) {
+    model_error("olm_sw_repair_free: row 0x%x is outside memory %d", row, mem);
+    return -1;
+  }
+  k = free_entry(target);
+  if (k < 0) {
+    return -1;
+  }
+  columns = 1 << target->col_bits;
+  first = row << target->col_bits;
+  for (c = 0; c < columns; c++) {
+    saved[c] = read_word(target, first + c);
+  }
+  target->row_en[k] = 1;
+  target->row[k] = row;
+  for (c = 0; c < columns; c++) {
+    write_word(target, first + c, saved[c], ~0ull);
+  }
+  return k;
+}
+
+/* A word whose array cells, or the spare cells it now maps to, carry a fault or a decoder
+   fault. Tests keep random functional writes off such words while a repair may move them. */
+int olm_fault_word(int mem, int addr)
+{
+  const struct memory *target;
+  int slot;
+
+  if (!valid_addr(mem, addr, "olm_fault_word")) {
+    return 0;
+  }
+  target = &mems[mem];
+  slot = word_slot(target, addr);
+  return target->hot[addr] || target->decoder[addr] != KIND_NONE || target->hot[slot] ||
+         (io_bit(target) >= 0 && (target->hot_io[addr] || target->hot_io[slot]));
+}

@@ -56,6 +56,18 @@ int olm_bira_io(void);
 int olm_fuse_word(int index, int valid_record, int row0_en, int row0, int row1_en, int row1,
                   int io_en, int io);
 
+/* In-field runs with soft repair, and software repair of a memory in service */
+int olm_run_infield_soft(int mem, int alg, int background, int either_down, int soft);
+int olm_soft_status(int mem);
+int olm_soft_count(int mem);
+int olm_soft_row(int mem, int i);
+int olm_soft_entry(int mem, int i);
+int olm_soft_reruns(int mem);
+int olm_soft_rerun_fails(int mem);
+int olm_repair_word(int mem, int index);
+int olm_sw_repair_free(int mem, int row);
+int olm_fault_word(int mem, int addr);
+
 #ifdef __cplusplus
 }
 #endif

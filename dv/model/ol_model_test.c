@@ -769,6 +769,130 @@ static void test_bira(void)
   expect_pass("bira.faults repaired", 0);
 }
 
+/* In-field walks with soft repair, column-fast and ascending on a cleared memory 0 */
+static int infield(int alg, int soft)
+{
+  return olm_run_infield_soft(0, alg, OL_BG_SOLID, 0, soft);
+}
+
+static void expect_soft(const char *what, int status, int count, int reruns, int rerun_fails)
+{
+  char label[160];
+
+  snprintf(label, sizeof label, "%s: soft status", what);
+  expect(label, olm_soft_status(0), status);
+  snprintf(label, sizeof label, "%s: rows taken", what);
+  expect(label, olm_soft_count(0), count);
+  snprintf(label, sizeof label, "%s: reruns", what);
+  expect(label, olm_soft_reruns(0), reruns);
+  snprintf(label, sizeof label, "%s: failed reruns", what);
+  expect(label, olm_soft_rerun_fails(0), rerun_fails);
+}
+
+static void test_soft_repair(void)
+{
+  const int repaired = OL_MEMST_SOFT_REPAIRED;
+  const int exhausted = OL_MEMST_SOFT_EXHAUSTED;
+
+  setup_default();
+  load_case("soft_two_rows.faults");
+  infield(OL_ALG_ROM, 0);
+  expect_ff("soft_two_rows.faults, no soft repair", 0, 2, 0, 0x201, ONES32, 0xFFFFFFFE);
+  expect_soft("soft_two_rows.faults, no soft repair", 0, 0, 0, 0);
+  expect("no soft repair, register", olm_repair_word(0, 0), 0);
+
+  olm_write(0, 0xA5C, 0, ONES64);
+  expect("stuck word before the walk", olm_read(0, 0xA5C), 0x80000000);
+  infield(OL_ALG_ROM, 1);
+  expect_ff("soft_two_rows.faults", 0, 2, 0, 0x201, ONES32, 0xFFFFFFFE);
+  expect_soft("soft_two_rows.faults", repaired, 2, 2, 0);
+  expect("soft_two_rows.faults row 0", olm_soft_row(0, 0), 0x080);
+  expect("soft_two_rows.faults entry 0", olm_soft_entry(0, 0), 0);
+  expect("soft_two_rows.faults row 1", olm_soft_row(0, 1), 0x297);
+  expect("soft_two_rows.faults entry 1", olm_soft_entry(0, 1), 1);
+  expect("soft_two_rows.faults REPAIR_W0", olm_repair_word(0, 0), 0x0252F080);
+  expect("soft_two_rows.faults REPAIR_W1", olm_repair_word(0, 1), 0x20000000);
+  expect("saved word moved into the spare", olm_read(0, 0xA5C), 0x80000000);
+  olm_write(0, 0xA5C, 0, ONES64);
+  expect("repaired word after a write", olm_read(0, 0xA5C), 0);
+  infield(OL_ALG_ROM, 1);
+  expect_pass("soft_two_rows.faults after the repair", 0);
+  expect_soft("soft_two_rows.faults after the repair", 0, 0, 0, 0);
+
+  setup_default();
+  load_case("soft_spare_fail.faults");
+  infield(OL_ALG_ROM, 1);
+  expect_ff("soft_spare_fail.faults", 0, 1, 0, 0xA5C, 0, 0x80000000);
+  expect_soft("soft_spare_fail.faults", repaired | exhausted, 1, 1, 1);
+  expect("soft_spare_fail.faults entry", olm_soft_entry(0, 0), 0);
+  expect("soft_spare_fail.faults REPAIR_W0", olm_repair_word(0, 0), 0x1297);
+  olm_write(0, 0xA5D, 0, ONES64);
+  expect("word on the defective spare", olm_read(0, 0xA5D), 0x8);
+  expect("word on the defective spare is a fault word", olm_fault_word(0, 0xA5D), 1);
+  expect("other word of the spare", olm_fault_word(0, 0xA5E), 0);
+
+  setup_default();
+  load_case("sa1.faults");
+  olm_set_repair(0, 1, 0x10, 1, 0x20, 0, 0);
+  infield(OL_ALG_ROM, 1);
+  expect_ff("both entries in use", 0, 1, 0, 0xA5C, 0, 0x80000000);
+  expect_soft("both entries in use", exhausted, 0, 0, 0);
+  expect("both entries in use, register", olm_repair_word(0, 0), 0x02041010);
+
+  setup_default();
+  load_text("0 sa1 s0.1.3\n");
+  olm_set_repair(0, 1, 7, 0, 0, 0, 0);
+  infield(OL_ALG_ROM, 1);
+  expect_ff("fail in a spare row in use", 0, 1, 0, 29, 0, 0x8);
+  expect_soft("fail in a spare row in use", exhausted, 0, 0, 0);
+  expect("fail in a spare row, register", olm_repair_word(0, 0), 0x1007);
+
+  setup_default();
+  load_case("soft_two_in_window.faults");
+  infield(OL_ALG_ROM, 1);
+  expect_ff("soft_two_in_window.faults", 0, 1, 0, 0x001, 0, 0x1);
+  expect_soft("soft_two_in_window.faults", repaired | exhausted, 2, 1, 0);
+  expect("soft_two_in_window.faults row 0", olm_soft_row(0, 0), 0);
+  expect("soft_two_in_window.faults row 1", olm_soft_row(0, 1), 1);
+  expect("soft_two_in_window.faults entry 1", olm_soft_entry(0, 1), 1);
+
+  setup_default();
+  load_case("window_edge.faults");
+  infield(OL_ALG_ROM, 1);
+  expect_ff("window_edge.faults", 0, 5, 0, 0x403, 0, 0x20);
+  expect_soft("window_edge.faults", repaired, 1, 1, 0);
+  expect("window_edge.faults row", olm_soft_row(0, 0), 0x100);
+  olm_run_infield_soft(0, OL_ALG_ROM, OL_BG_SOLID, 1, 0);
+  expect_pass("window_edge.faults descending, repaired", 0);
+
+  /* the retention program in a window has no pause */
+  setup_default();
+  load_case("retention.faults");
+  olm_set_retention_delay(40000);
+  infield(OL_ALG_RETENTION, 1);
+  expect_pass("retention.faults in-field", 0);
+  load_case("sa1.faults");
+  infield(OL_ALG_RETENTION, 1);
+  expect_ff("retention program in-field", 0, 1, 0, 0xA5C, 0, 0x80000000);
+  expect_soft("retention program in-field", repaired, 1, 1, 0);
+
+  /* free-row software repair */
+  setup_default();
+  load_text("0 sa1 0x14.0\n");
+  olm_write(0, 0x14, 0, ONES64);
+  expect("stuck word before the software repair", olm_read(0, 0x14), 1);
+  expect("fault word", olm_fault_word(0, 0x14), 1);
+  expect("fault-free word", olm_fault_word(0, 0x15), 0);
+  expect("first free row", olm_sw_repair_free(0, 5), 0);
+  expect("data follows the row into the spare", olm_read(0, 0x14), 1);
+  olm_write(0, 0x14, 0, ONES64);
+  expect("spare word after a write", olm_read(0, 0x14), 0);
+  expect("repaired word keeps its array fault", olm_fault_word(0, 0x14), 1);
+  expect("second free row", olm_sw_repair_free(0, 9), 1);
+  expect("no free row", olm_sw_repair_free(0, 11), -1);
+  expect("software repair register", olm_repair_word(0, 0), 0x02013005);
+}
+
 int main(int argc, char **argv)
 {
   const char *tmp = getenv("TMPDIR");
@@ -797,6 +921,7 @@ int main(int argc, char **argv)
   test_cases();
   test_mixed();
   test_bira();
+  test_soft_repair();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
