@@ -1957,7 +1957,8 @@ task automatic run_test(string name);
     "bira_existing_repair": test_bira_existing_repair();
     "offline_cm_time": test_offline_cm_time();
     default: begin
-      if (name.len() > 6 && name.substr(0, 5) == "fault_")
+      if (is_repair_test(name)) run_repair_test(name);
+      else if (name.len() > 6 && name.substr(0, 5) == "fault_")
         test_fault(name.substr(6, name.len() - 1));
       else if (name.len() > 8 && name.substr(0, 7) == "infield_") run_infield_test(name);
       else if (is_extra_test(name)) run_extra_test(name);

@@ -1,0 +1,1087 @@
+// Soft repair, software repair in service and the window corner cases, included in tb
+
+import "DPI-C" function int olm_run_infield_soft(input int mem, input int alg,
+                                                 input int background, input int either_down,
+                                                 input int enable);
+import "DPI-C" function int olm_soft_status(input int mem);
+import "DPI-C" function int olm_soft_count(input int mem);
+import "DPI-C" function int olm_soft_row(input int mem, input int i);
+import "DPI-C" function int olm_soft_entry(input int mem, input int i);
+import "DPI-C" function int olm_soft_reruns(input int mem);
+import "DPI-C" function int olm_repair_word(input int mem, input int index);
+import "DPI-C" function int olm_sw_repair_free(input int mem, input int row);
+import "DPI-C" function int olm_fault_word(input int mem, input int addr);
+
+localparam int MEMST_SOFT_REPAIRED = 1 << 14;
+localparam int MEMST_SOFT_EXHAUSTED = 1 << 15;
+
+// Functional reads of watched memories are checked against the reference model. A word whose
+// predicted value changes across a run (it sits on a fault and a repair moves it) may read its
+// old value until its new one has been seen once.
+bit model_watched[MAX_MEMS];
+longint unsigned known_bits[MAX_MEMS][];
+bit no_write[MAX_MEMS][];
+bit moving[MAX_MEMS][];
+longint unsigned old_value[MAX_MEMS][];
+bit moved[MAX_MEMS][];
+longint model_reads[MAX_MEMS];
+longint test_op_addrs[MAX_MEMS][$];
+bit test_op_write[MAX_MEMS][$];
+bit rule_hold[MAX_MEMS];
+bit rule_stop[MAX_MEMS];
+bit soft_enable;
+int write_meets[MAX_MEMS];
+longint last_test_write[MAX_MEMS][int];
+longint last_func_write[MAX_MEMS][int];
+int expect_soft[MAX_MEMS];
+int expect_reruns[MAX_MEMS];
+
+//-------------------------------------------------------------------------------------------------
+// Functional checks through the model
+
+function automatic void model_func_write(int m, int addr, longint unsigned data,
+                                         longint unsigned mask);
+  mask &= width_mask(mem_width(m));
+  olm_write(m, addr, data, mask);
+  known_bits[m][addr] |= mask;
+  if (moving[m][addr]) begin
+    tb_fail($sformatf("memory %0d: functional write to 0x%0h while a repair may move it", m,
+                      addr));
+    moving[m][addr] = 1'b0;
+  end
+endfunction
+
+function automatic void model_func_read(int m, int addr, longint unsigned data);
+  longint unsigned expected;
+  longint unsigned care;
+  expected = olm_read(m, addr);
+  care = known_bits[m][addr];
+  model_reads[m]++;
+  if (data & ~width_mask(mem_width(m)))
+    tb_fail($sformatf("memory %0d: read data 0x%0h has bits above the width", m, data));
+  if (moving[m][addr] && !moved[m][addr]) begin
+    if (((data ^ expected) & care) == 0) moved[m][addr] = 1'b1;
+    else expected = old_value[m][addr];
+  end
+  if (((data ^ expected) & care) != 0)
+    tb_fail($sformatf("memory %0d: read of 0x%0h gave 0x%0h, model 0x%0h (bits 0x%0h)", m, addr,
+                      data, expected, care));
+endfunction
+
+task automatic model_watch(int m);
+  virtual ol_func_if vif;
+  bit prev_transfer;
+  bit prev_we;
+  int prev_addr;
+  longint unsigned prev_wdata;
+  longint unsigned prev_bmask;
+  bit prev_men;
+  bit prev_wen;
+  int prev_mem_addr;
+  vif = func_vifs[m];
+  monitors[m].enabled = 1'b0;
+  prev_transfer = 1'b0;
+  prev_men = 1'b0;
+  forever begin
+    @(vif.mon);
+    if (!vif.rst_n) begin
+      prev_transfer = 1'b0;
+      prev_men = 1'b0;
+      for (int a = 0; a < known_bits[m].size(); a++) known_bits[m][a] = '0;
+      continue;
+    end
+
+    if (prev_transfer) begin
+      if (vif.mon.err) infield_refused[m]++;
+      else if (prev_we) begin
+        model_func_write(m, prev_addr, prev_wdata, prev_bmask);
+        last_func_write[m][prev_addr] = cycle_now() - 1;
+        if (last_test_write[m].exists(prev_addr) &&
+            cycle_now() - 1 - last_test_write[m][prev_addr] <= 1)
+          write_meets[m]++;
+      end
+      else model_func_read(m, prev_addr, vif.mon.rdata);
+    end
+    if (prev_men && !(prev_transfer && !vif.mon.err && prev_mem_addr == prev_addr)) begin
+      infield_test_cycles[m].push_back(cycle_now() - 1);
+      test_op_addrs[m].push_back(prev_mem_addr);
+      test_op_write[m].push_back(prev_wen);
+      if (prev_wen) begin
+        last_test_write[m][prev_mem_addr] = cycle_now() - 1;
+        if (last_func_write[m].exists(prev_mem_addr) &&
+            cycle_now() - 1 - last_func_write[m][prev_mem_addr] <= 1)
+          write_meets[m]++;
+      end
+    end
+
+    prev_transfer = vif.mon.req && vif.mon.ready;
+    prev_we = vif.mon.we;
+    prev_addr = int'(vif.mon.addr);
+    prev_wdata = vif.mon.wdata;
+    prev_bmask = vif.mon.bmask;
+    prev_men = vif.mon.men;
+    prev_wen = vif.mon.wen;
+    prev_mem_addr = int'(vif.mon.mem_addr);
+  end
+endtask
+
+// The macro contents are the preload, which the model holds as well
+task automatic start_model_watch(int m);
+  known_bits[m] = new[mem_words(m)];
+  no_write[m] = new[mem_words(m)];
+  moving[m] = new[mem_words(m)];
+  old_value[m] = new[mem_words(m)];
+  moved[m] = new[mem_words(m)];
+  for (int a = 0; a < mem_words(m); a++) known_bits[m][a] = width_mask(mem_width(m));
+  model_watched[m] = 1'b1;
+  fork
+    model_watch(m);
+  join_none
+  #0;
+endtask
+
+function automatic void mark_fault_words(int m);
+  for (int addr = 0; addr < mem_words(m); addr++)
+    if (olm_fault_word(m, addr)) no_write[m][addr] = 1'b1;
+endfunction
+
+// Random traffic whose writes keep off the fault words, through the directed queue
+task automatic rule_traffic(int m, real load);
+  rule_stop[m] = 1'b0;
+  while (!rule_stop[m]) begin
+    @(tb_cb);
+    if (!rule_hold[m] && traffic[m].directed.size() == 0 && chance(load)) begin
+      func_request_t request;
+      request.addr = $urandom_range(mem_words(m) - 1);
+      request.we = chance(0.5) && !no_write[m][request.addr];
+      request.wdata = random_word(64);
+      request.mask = request.we ? traffic[m].pick_mask() : random_word(64);
+      traffic[m].directed.push_back(request);
+    end
+  end
+endtask
+
+task automatic start_rule_traffic(int m, real load);
+  automatic int k = m;
+  set_traffic(m, 0.0);
+  fork
+    rule_traffic(k, load);
+  join_none
+  #0;
+endtask
+
+task automatic drain_traffic(int m);
+  rule_hold[m] = 1'b1;
+  set_traffic(m, 0.0);
+  while (traffic[m].directed.size() != 0 || traffic[m].pending) @(tb_cb);
+  repeat (3) @(tb_cb);
+endtask
+
+task automatic stop_rule_traffic();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    rule_stop[m] = 1'b1;
+    drain_traffic(m);
+    rule_hold[m] = 1'b0;
+  end
+  stop_traffic();
+endtask
+
+function automatic void begin_moves(int m, ref longint unsigned previous[]);
+  for (int addr = 0; addr < mem_words(m); addr++) begin
+    longint unsigned after;
+    after = olm_read(m, addr);
+    moved[m][addr] = 1'b0;
+    moving[m][addr] = after != previous[addr];
+    old_value[m][addr] = previous[addr];
+    if (moving[m][addr]) no_write[m][addr] = 1'b1;
+  end
+endfunction
+
+function automatic void end_moves(int m);
+  for (int a = 0; a < moving[m].size(); a++) moving[m][a] = 1'b0;
+endfunction
+
+function automatic void snapshot(int m, ref longint unsigned previous[]);
+  previous = new[mem_words(m)];
+  foreach (previous[a]) previous[a] = olm_read(m, a);
+endfunction
+
+// Every word of a row read back once the traffic is quiet
+task automatic check_row_reads(int m, int row);
+  for (int c = 0; c < (1 << mem_col_bits(m)); c++) begin
+    bit err;
+    longint unsigned rdata;
+    int addr;
+    addr = (row << mem_col_bits(m)) | c;
+    traffic[m].access(1'b0, addr, 0, 0, err, rdata);
+    tb_check(!err, $sformatf("memory %0d: read of 0x%0h refused", m, addr));
+  end
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Soft repair runs
+
+task automatic set_soft_repair(bit enable);
+  reg_write(ra("SOFT_REPAIR"), enable);
+  soft_enable = enable;
+endtask
+
+function automatic void load_model_repair(int m);
+  repair[m] = decode_repair(olm_repair_word(m, 0), olm_repair_word(m, 1));
+endfunction
+
+// One member in the in-field group, predicted with soft repair as SOFT_REPAIR stands
+function automatic void predict_soft(int m);
+  longint unsigned previous[];
+  predict_infield();
+  snapshot(m, previous);
+  model_repair(m);
+  if (olm_run_infield_soft(m, active_cfg.alg, active_cfg.background, active_cfg.either_down,
+                           soft_enable) < 0)
+    tb_fail($sformatf("model refused the in-field run of memory %0d", m));
+  expect_result[m].verdict = olm_verdict(m);
+  expect_result[m].ff_valid = olm_ff_valid(m) != 0;
+  expect_result[m].ff_addr = olm_ff_addr(m);
+  expect_result[m].ff_element = olm_ff_element(m);
+  expect_result[m].ff_step = olm_ff_step(m);
+  expect_result[m].ff_expected = olm_ff_expected(m);
+  expect_result[m].ff_actual = olm_ff_actual(m);
+  expect_verdict[m] = olm_verdict(m);
+  expect_soft[m] = olm_soft_status(m);
+  expect_reruns[m] = olm_soft_reruns(m);
+  load_model_repair(m);
+  begin_moves(m, previous);
+  mark_fault_words(m);
+  for (int i = 0; i < olm_soft_count(m); i++)
+    $display("model: memory %0d row 0x%0h takes spare entry %0d", m, olm_soft_row(m, i),
+             olm_soft_entry(m, i));
+endfunction
+
+function automatic longint window_program_ops(int alg);
+  longint ops;
+  ops = 0;
+  for (int e = 0; e < program_length(alg); e++) ops += element_ops(alg, e);
+  return ops * WINDOW_WORDS;
+endfunction
+
+task automatic check_soft_view(int m, string what);
+  bit [31:0] status;
+  bit [31:0] irq_status;
+  select_mem(m);
+  reg_read(ra("MEM_STATUS"), status);
+  tb_check((status & (MEMST_SOFT_REPAIRED | MEMST_SOFT_EXHAUSTED)) == expect_soft[m],
+           $sformatf("%s: memory %0d MEM_STATUS soft bits 0x%0h, model 0x%0h", what, m,
+                     status & (MEMST_SOFT_REPAIRED | MEMST_SOFT_EXHAUSTED), expect_soft[m]));
+  reg_read(ra("IRQ_STATUS"), irq_status);
+  tb_check(irq_status[2] == ((expect_soft[m] & MEMST_SOFT_EXHAUSTED) != 0),
+           $sformatf("%s: repair interrupt status %0d", what, irq_status[2]));
+  tb_check(tb_cb.irq_repair === irq_status[2], "irq_repair_o differs from its IRQ_STATUS bit");
+  check_repair_outputs(m, what);
+  check_repair_words(m);
+endtask
+
+task automatic start_soft_walk();
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    test_op_addrs[k].delete();
+    test_op_write[k].delete();
+  end
+  start_infield();
+endtask
+
+// An in-field run of memory m with traffic held for the prediction
+task automatic run_soft(int m);
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  wait_done(run_budget_cycles);
+  last_run_cycles = irq_done_rise - last_cmd_cycle;
+  $display("in-field run of memory %0d: %0d cycles, longest wait %0d", m, last_run_cycles,
+           traffic[m].max_wait);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  check_soft_view(m, "after the in-field run");
+endtask
+
+function automatic void expect_ops(int m, longint extra, string what);
+  longint expected;
+  expected = expected_test_ops(m, active_cfg.alg) + extra;
+  tb_check(infield_test_cycles[m].size() == expected,
+           $sformatf("%s: %0d test operations reached memory %0d, expected %0d", what,
+                     infield_test_cycles[m].size(), m, expected));
+endfunction
+
+// Common start: memory m alone in the in-field group under traffic, checked by the model
+task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5);
+  bring_up();
+  if (faults != "") load_faults(case_path(faults));
+  start_model_watch(m);
+  mark_fault_words(m);
+  isolate(m);
+  set_alg(ALG_ROM, 0, 0);
+  set_soft_repair(enable);
+  set_infield_group(1);
+  traffic_except(1 << m, 0.3);
+  start_rule_traffic(m, load);
+  wait_check_enable(1'b1);
+  wait_cycles(50);
+endtask
+
+task automatic finish_soft_test(int m);
+  stop_rule_traffic();
+  check_no_refusals(1 << m);
+  $display("memory %0d: %0d reads checked by the model", m, model_reads[m]);
+  tb_check(model_reads[m] > 0, $sformatf("memory %0d: no functional read was checked", m));
+  check_traffic_seen(all_mems_mask() & ~(1 << m));
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Tests
+
+task automatic test_infield_soft_repair();
+  soft_bring_up(0, "soft_two_rows", 1'b1);
+  run_soft(0);
+  tb_check(expect_verdict[0] == VERDICT_FAIL && expect_soft[0] == MEMST_SOFT_REPAIRED &&
+           olm_soft_count(0) == 2 && expect_reruns[0] == 2,
+           "model differs from the soft_two_rows case file");
+  expect_ops(0, expect_reruns[0] * window_program_ops(ALG_ROM), "two soft repairs");
+  $display("MEASURED infield_soft_repair_cycles=%0d max_wait=%0d", last_run_cycles,
+           traffic[0].max_wait);
+
+  // the repaired rows read back, and a second run passes without taking a spare
+  drain_traffic(0);
+  check_row_reads(0, 12'h080);
+  check_row_reads(0, 12'h297);
+  rule_hold[0] = 1'b0;
+  run_soft(0);
+  tb_check(expect_verdict[0] == VERDICT_PASS && expect_soft[0] == 0,
+           "model still fails after the soft repair");
+  expect_ops(0, 0, "run after the repair");
+  finish_soft_test(0);
+endtask
+
+task automatic test_infield_soft_repair_exhausted();
+  set_fuse_record(0, '{row0_en: 1'b1, row0: 12'h010, row1_en: 1'b1, row1: 12'h020, io_en: 1'b0,
+                       io: 0});
+  soft_bring_up(0, "sa1", 1'b1);
+  check_repair_words(0);
+  run_soft(0);
+  tb_check(expect_soft[0] == MEMST_SOFT_EXHAUSTED && expect_verdict[0] == VERDICT_FAIL,
+           "model does not predict the exhausted status");
+  tb_check(tb_cb.irq_repair === 1'b1, "irq_repair_o low after an exhausted soft repair");
+  expect_ops(0, 0, "no spare left");
+  finish_soft_test(0);
+endtask
+
+task automatic test_infield_soft_repair_spare_fail();
+  soft_bring_up(0, "soft_spare_fail", 1'b1);
+  run_soft(0);
+  tb_check(expect_soft[0] == (MEMST_SOFT_REPAIRED | MEMST_SOFT_EXHAUSTED) &&
+           expect_reruns[0] == 1 && repair[0].row0_en && repair[0].row0 == 12'h297 &&
+           !repair[0].row1_en, "model differs from the soft_spare_fail case file");
+  expect_ops(0, window_program_ops(ALG_ROM), "one failed rerun");
+  drain_traffic(0);
+  check_row_reads(0, 12'h297);
+  finish_soft_test(0);
+endtask
+
+// A fuse repair in entry 0, then rst_ni alone: the soft repair must take entry 1
+task automatic test_infield_soft_repair_after_rst();
+  tb_repair_t fuse;
+  fuse = '{row0_en: 1'b1, row0: 12'h123, row1_en: 1'b0, row1: 0, io_en: 1'b0, io: 0};
+  set_fuse_record(0, fuse);
+  soft_bring_up(0, "sa1", 1'b1);
+  pulse_rst($urandom_range(1, 8));
+  wait_cycles(RESYNC_CYCLES + 50);
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+  check_repair_outputs(0, "after rst_ni");
+  check_repair_words(0);
+  isolate(0);
+  set_alg(ALG_ROM, 0, 0);
+  set_soft_repair(1'b1);
+  set_infield_group(1);
+  run_soft(0);
+  tb_check(repair[0].row0_en && repair[0].row0 == 12'h123 && repair[0].row1_en &&
+           repair[0].row1 == 12'h297, $sformatf("model repair %p", repair[0]));
+  finish_soft_test(0);
+endtask
+
+task automatic test_infield_window_edge_soft_repair();
+  soft_bring_up(0, "window_edge", 1'b1);
+  run_soft(0);
+  tb_check(expect_result[0].ff_element == 5 && expect_result[0].ff_addr == 12'h403 &&
+           repair[0].row0_en && repair[0].row0 == 12'h100,
+           "model differs from the window_edge case file");
+  drain_traffic(0);
+  check_row_reads(0, 12'h100);
+  finish_soft_test(0);
+endtask
+
+// ALG.select = 3 runs the retention program in each window without its pauses
+task automatic test_infield_retention_select();
+  soft_bring_up(0, "retention", 1'b1);
+  load_faults(case_path("sa1"));
+  mark_fault_words(0);
+  set_ret_delay(40_000 + $urandom_range(1000));
+  set_alg(ALG_RETENTION, 0, 0);
+  commit_idle();
+  run_soft(0);
+  tb_check(expect_result[0].ff_element == 1 && expect_result[0].ff_addr == 12'hA5C &&
+           expect_soft[0] == MEMST_SOFT_REPAIRED,
+           "model differs for the retention program in a window");
+  expect_ops(0, window_program_ops(ALG_RETENTION), "retention program");
+  tb_check(last_run_cycles <= 220_000,
+           $sformatf("in-field retention program took %0d cycles, so it paused", last_run_cycles));
+  finish_soft_test(0);
+endtask
+
+task automatic test_infield_cm_time_soft(bit with_fault);
+  soft_bring_up(0, with_fault ? "sa1" : "", 1'b1);
+  traffic[0].max_wait = 0;
+  run_soft(0);
+  $display("MEASURED infield_cm_soft_cycles=%0d max_wait=%0d repaired_rows=%0d", last_run_cycles,
+           traffic[0].max_wait, olm_soft_count(0));
+  tb_check(last_run_cycles >= 0 && last_run_cycles <= 220_000,
+           $sformatf("in-field March C- with soft repair took %0d cycles, target 220000",
+                     last_run_cycles));
+  tb_check(traffic[0].max_wait <= 4,
+           $sformatf("a functional request waited %0d cycles", traffic[0].max_wait));
+  tb_check(olm_soft_count(0) == (with_fault ? 1 : 0), "model takes the wrong number of spares");
+  expect_ops(0, expect_reruns[0] * window_program_ops(ALG_ROM), "soft repair timing run");
+  finish_soft_test(0);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Software repair in service
+
+function automatic int ops_in_row(int m, int row, int from);
+  int count;
+  count = 0;
+  for (int i = from; i < test_op_addrs[m].size(); i++)
+    if ((test_op_addrs[m][i] >> mem_col_bits(m)) == row) count++;
+  return count;
+endfunction
+
+task automatic sw_repair_free(int m, int row, output int entry);
+  longint unsigned previous[];
+  bit [31:0] status;
+  drain_traffic(m);
+  snapshot(m, previous);
+  model_repair(m);
+  entry = olm_sw_repair_free(m, row);
+  load_model_repair(m);
+  begin_moves(m, previous);
+  sw_repair(m, SWREP_ROW_ANY, 1'b1, row);
+  rule_hold[m] = 1'b0;
+  wait_swrep_settled();
+  reg_read(ra("STATUS"), status);
+  tb_check(((status >> STATUS_SWREP_SHIFT) & 3) == (entry < 0 ? SWREP_REFUSED : SWREP_DONE),
+           $sformatf("memory %0d: software repair of row 0x%0h ends with status %0d", m, row,
+                     (status >> STATUS_SWREP_SHIFT) & 3));
+endtask
+
+task automatic test_sw_repair_in_service();
+  int m;
+  int other;
+  int row;
+  int entry;
+  int before_ops;
+  m = 0;
+  other = (NUM_MEMS > 1) ? mid_mem() : -1;
+  soft_bring_up(m, "sa1", 1'b0);
+  if (other >= 0) start_model_watch(other);
+
+  // no run: the repair window alone, over the row with the stuck cell
+  before_ops = test_op_addrs[m].size();
+  sw_repair_free(m, 12'h297, entry);
+  wait_cycles(20);
+  end_moves(m);
+  tb_check(entry == 0, "model does not take entry 0");
+  tb_check(test_op_addrs[m].size() - before_ops == 2 << mem_col_bits(m) &&
+           ops_in_row(m, 12'h297, before_ops) == 2 << mem_col_bits(m),
+           $sformatf("repair window: %0d test operations, %0d in the row",
+                     test_op_addrs[m].size() - before_ops, ops_in_row(m, 12'h297, before_ops)));
+  check_repair_outputs(m, "after the repair window");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, 12'h297);
+  rule_hold[m] = 1'b0;
+
+  // an in-field walk on another memory
+  if (other >= 0) begin
+    isolate(other);
+    set_infield_group(1);
+    predict_infield();
+    clear_irq();
+    start_soft_walk();
+    wait_window_open(other);
+    before_ops = test_op_addrs[m].size();
+    sw_repair_free(m, 12'h300, entry);
+    wait_cycles(20);
+    end_moves(m);
+    tb_check(entry == 1, "model does not take entry 1");
+    tb_check(ops_in_row(m, 12'h300, before_ops) == 2 << mem_col_bits(m),
+             "repair window during a walk on another memory");
+    wait_done(run_budget_cycles);
+    check_run(0);
+    check_repair_words(m);
+    isolate(m);
+    set_infield_group(1);
+  end
+
+  // a walk on the same memory, row outside the live window
+  row = (mem_words(m) >> mem_col_bits(m)) - 3;
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  wait_cycles($urandom_range(300, 3000));
+  sw_repair_free(m, row, entry);
+  tb_check(entry == ((other >= 0) ? -1 : 1), "model takes an unexpected entry");
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  check_repair_outputs(m, "after the walk");
+  check_repair_words(m);
+  finish_soft_test(m);
+endtask
+
+// A free-row repair of a row that the live window holds: no repair window, no rerun
+task automatic test_sw_repair_live_window();
+  int m;
+  int row;
+  int entry;
+  longint unsigned previous[];
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0);
+  row = (mem_words(m) >> mem_col_bits(m)) / 2 + $urandom_range(0, 7);
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  while (test_op_addrs[m].size() == 0 ||
+         (test_op_addrs[m][$] >> mem_col_bits(m)) != row) begin
+    @(tb_cb);
+    if (irq_done_rise >= 0) break;
+  end
+  tb_check(irq_done_rise < 0, "the walk ended before it reached the row");
+  sw_repair_free(m, row, entry);
+  tb_check(entry == 0, "model does not take entry 0");
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  expect_ops(m, 0, "software repair inside the live window");
+  check_repair_outputs(m, "after the walk");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, row);
+  finish_soft_test(m);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Aborts and resets around a soft repair
+
+// Cycles from the end of the first window's element operations to the update on the repair
+// outputs, measured on an undisturbed run
+function automatic int first_window_ops(int m);
+  return WINDOW_WORDS + int'(window_program_ops(active_cfg.alg));
+endfunction
+
+task automatic wait_ops(int m, int count);
+  while (infield_test_cycles[m].size() < count) @(tb_cb);
+endtask
+
+task automatic wait_update(int m, longint limit, output longint rose);
+  rose = -1;
+  while (cycle_now() < limit) begin
+    @(tb_cb);
+    if (func_vifs[m].cb.rep_row_en[0]) begin
+      rose = cycle_now();
+      return;
+    end
+  end
+endtask
+
+// Cycles from the first window's last operation to the soft update on the repair outputs, on
+// an undisturbed run. The collars then go back to the fuse image through mem_rst_ni.
+task automatic measure_update(int m, output longint span);
+  longint ops_done;
+  longint rose;
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  wait_ops(m, first_window_ops(m));
+  ops_done = infield_test_cycles[m][first_window_ops(m) - 1];
+  wait_update(m, ops_done + 20_000, rose);
+  span = rose - ops_done;
+  $display("soft update %0d cycles after the first window's last operation", span);
+  tb_check(rose >= 0, "no soft update after the first window");
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  check_soft_view(m, "after the undisturbed run");
+  drain_traffic(m);
+  pulse_mem_rst(2);
+  wait_all_ready(mem_rst_release_cycle);
+  wait_check_enable(1'b1);
+  rule_hold[m] = 1'b0;
+endtask
+
+task automatic test_infield_abort_during_repair();
+  int m;
+  longint ops_done;
+  longint rose;
+  longint abort_cycle;
+  int offset;
+  longint span;
+  m = 0;
+  soft_bring_up(m, "soft_first_window", 1'b1);
+  measure_update(m, span);
+
+  for (int round = 0; round < 4; round++) begin
+    int restores_before;
+    // back to the fuse image, then a walk aborted during the repair
+    drain_traffic(m);
+    if (round > 0) begin
+      pulse_mem_rst(2);
+      wait_all_ready(mem_rst_release_cycle);
+      wait_check_enable(1'b1);
+    end
+    repair[m] = '{default: 0};
+    model_repair(m);
+    for (int a = 0; a < 8; a++) preload_word(m, a, random_word(mem_width(m)));
+    for (int a = 0; a < mem_words(m); a++) known_bits[m][a] = (a < 8) ? width_mask(mem_width(m)) : 0;
+    predict_soft(m);
+    expect_aborted(m);
+    expect_soft[m] = MEMST_SOFT_REPAIRED;
+    clear_irq();
+    start_soft_walk();
+    rule_hold[m] = 1'b0;
+    wait_ops(m, first_window_ops(m));
+    ops_done = infield_test_cycles[m][first_window_ops(m) - 1];
+    offset = 10 + (round * (span - 8)) / 3;
+    wait_cycles(offset);
+    restores_before = infield_test_cycles[m].size();
+    reg_write(ra("CMD"), CMD_ABORT);
+    abort_cycle = apb.last_cycle;
+    fork
+      wait_update(m, abort_cycle + 4000, rose);
+      wait_done(4000);
+    join
+    $display("round %0d: abort %0d cycles after the window, update at %0d, abort at %0d", round,
+             abort_cycle - ops_done, rose, abort_cycle);
+    tb_check(rose >= 0 || tb_cb.irq_repair !== 1'b0, "no update after an abort during the repair");
+    for (int i = first_window_ops(m); i < test_op_addrs[m].size(); i++)
+      if (test_op_write[m][i] && (test_op_addrs[m][i] >> mem_col_bits(m)) == 1 &&
+          infield_test_cycles[m][i] <= rose)
+        tb_fail($sformatf("restore of 0x%0h at cycle %0d before the update at %0d",
+                          test_op_addrs[m][i], infield_test_cycles[m][i], rose));
+    check_run(0);
+    wait_cycles(20);
+    end_moves(m);
+    check_soft_view(m, "after the abort");
+    drain_traffic(m);
+    check_row_reads(m, 1);
+    rule_hold[m] = 1'b0;
+  end
+  finish_soft_test(m);
+endtask
+
+// mem_rst_ni during the repair drops the update and the boot load restores the fuse image
+task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds);
+  longint ops_done;
+  longint span;
+  measure_update(m, span);
+  repair[m] = fuse;
+  model_repair(m);
+  for (int round = 0; round < rounds; round++) begin
+    bit [31:0] status;
+    drain_traffic(m);
+    predict_soft(m);
+    expect_aborted(m);
+    clear_irq();
+    start_soft_walk();
+    rule_hold[m] = 1'b0;
+    wait_ops(m, first_window_ops(m));
+    ops_done = infield_test_cycles[m][first_window_ops(m) - 1];
+    wait_cycles(10 + (round * (span - 8)) / (rounds - 1));
+    pulse_mem_rst($urandom_range(1, 3));
+    for (int a = 0; a < known_bits[m].size(); a++) known_bits[m][a] = '0;
+    end_moves(m);
+    wait_all_ready(mem_rst_release_cycle);
+    wait_check_enable(1'b1);
+    wait_done(run_budget_cycles);
+    $display("round %0d: mem_rst_ni %0d cycles after the window", round,
+             mem_rst_release_cycle - ops_done);
+    check_run(0);
+    repair[m] = fuse;
+    model_repair(m);
+    check_repair_outputs(m, "after mem_rst_ni during the repair");
+    check_repair_words(m);
+    reg_read(ra("FUSE_ERR"), status);
+    tb_check(status[15:0] == 0, "FUSE_ERR after the boot load");
+    wait_cycles(200);
+    tb_check(ops_between(m, mem_rst_release_cycle, cycle_now()) == 0,
+             "test operations after mem_rst_ni during the repair");
+  end
+endtask
+
+task automatic test_infield_mem_rst_during_repair();
+  soft_bring_up(0, "soft_first_window", 1'b1);
+  soft_reset_rounds(0, '{default: 0}, 4);
+  finish_soft_test(0);
+endtask
+
+task automatic test_boot_during_soft_repair();
+  tb_repair_t fuse;
+  fuse = '{row0_en: 1'b0, row0: 0, row1_en: 1'b1, row1: 12'h2A0, io_en: 1'b1, io: 7};
+  set_fuse_record(0, fuse);
+  soft_bring_up(0, "soft_first_window", 1'b1);
+  check_repair_words(0);
+  soft_reset_rounds(0, fuse, 3);
+  run_soft(0);
+  tb_check(repair[0].row0_en && repair[0].row0 == 1 && repair[0].row1 == 12'h2A0,
+           "model repair after the boot load");
+  finish_soft_test(0);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Window corner cases
+
+// rst_ni for one cycle at each offset from the first save read, under writes to the window
+task automatic test_infield_rst_during_save();
+  int m;
+  m = mid_mem();
+  soft_bring_up(m, "", 1'b0, 0.0);
+  set_traffic(m, 0.0);
+  for (int offset = 0; offset < 12; offset++) begin
+    bit stop_writes;
+    drain_traffic(m);
+    rule_hold[m] = 1'b0;
+    predict_soft(m);
+    clear_irq();
+    start_soft_walk();
+    stop_writes = 1'b0;
+    fork
+      while (!stop_writes) begin
+        func_request_t request;
+        @(tb_cb);
+        if (traffic[m].directed.size() == 0) begin
+          request.addr = $urandom_range(WINDOW_WORDS - 1);
+          request.we = chance(0.6);
+          request.wdata = random_word(64);
+          request.mask = traffic[m].pick_mask();
+          traffic[m].directed.push_back(request);
+        end
+      end
+    join_none
+    wait_ops(m, 1);
+    wait_cycles(offset);
+    pulse_rst(1);
+    infield_group_shadow = 0;
+    infield_group_active = 0;
+    wait_cycles(RESYNC_CYCLES + 200);
+    stop_writes = 1'b1;
+    drain_traffic(m);
+    tb_check(ops_between(m, cycle_now() - 150, cycle_now()) == 0,
+             $sformatf("offset %0d: test operations go on after rst_ni", offset));
+    end_moves(m);
+    for (int a = 0; a < WINDOW_WORDS; a++) begin
+      bit err;
+      longint unsigned rdata;
+      traffic[m].access(1'b0, a, 0, 0, err, rdata);
+    end
+    check_service_state(m, $sformatf("offset %0d", offset));
+    reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+    isolate(m);
+    set_soft_repair(1'b0);
+    set_infield_group(1);
+  end
+  finish_soft_test(m);
+endtask
+
+task automatic test_infield_mem_rst_mid_window();
+  int m;
+  m = 0;
+  soft_bring_up(m, "", 1'b0);
+  drain_traffic(m);
+  predict_soft(m);
+  expect_aborted(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  wait_ops(m, WINDOW_WORDS + $urandom_range(1, 60));
+  pulse_mem_rst(1);
+  for (int a = 0; a < known_bits[m].size(); a++) known_bits[m][a] = '0;
+  end_moves(m);
+  wait_all_ready(mem_rst_release_cycle);
+  wait_check_enable(1'b1);
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(500);
+  tb_check(ops_between(m, mem_rst_release_cycle - 2, cycle_now()) == 0,
+           "test operations after mem_rst_ni");
+
+  // window words written and read back, then a new run
+  drain_traffic(m);
+  for (int a = 0; a < 2 * WINDOW_WORDS; a++) begin
+    bit err;
+    longint unsigned rdata;
+    traffic[m].access(1'b1, a, random_word(64), '1, err, rdata);
+    traffic[m].access(1'b0, a, 0, 0, err, rdata);
+  end
+  rule_hold[m] = 1'b0;
+  run_soft(m);
+  tb_check(expect_verdict[m] == VERDICT_PASS, "model predicts no pass after mem_rst_ni");
+  expect_ops(m, 0, "run after mem_rst_ni");
+  finish_soft_test(m);
+endtask
+
+// A request in every cycle, then an abort, and separately rst_ni
+task automatic test_infield_busy_abort();
+  int m;
+  m = mid_mem();
+  soft_bring_up(m, "", 1'b0, 0.0);
+  rule_stop[m] = 1'b1;
+  for (int kind = 0; kind < 2; kind++) begin
+    longint event_cycle;
+    predict_soft(m);
+    if (kind == 0) expect_aborted(m);
+    clear_irq();
+    start_soft_walk();
+    wait_window_open(m);
+    traffic[m].max_wait = 0;
+    set_traffic(m, 1.0);
+    wait_cycles($urandom_range(20, 400));
+    if (kind == 0) begin
+      reg_write(ra("CMD"), CMD_ABORT);
+      event_cycle = apb.last_cycle;
+      wait_done(4000);
+      check_run(0);
+    end else begin
+      event_cycle = cycle_now();
+      pulse_rst($urandom_range(1, 4));
+      infield_group_shadow = 0;
+      infield_group_active = 0;
+      wait_cycles(RESYNC_CYCLES + 50);
+    end
+    wait_cycles(300);
+    tb_check(ops_between(m, cycle_now() - 200, cycle_now()) == 0,
+             $sformatf("%s under full load: test operations go on", kind ? "rst_ni" : "abort"));
+    $display("%s under full load: longest wait %0d", kind ? "rst_ni" : "abort",
+             traffic[m].max_wait);
+    tb_check(traffic[m].max_wait <= 4, "a functional request waited more than four cycles");
+    set_traffic(m, 0.0);
+    end_moves(m);
+    check_service_state(m, kind ? "after rst_ni under full load" : "after the abort");
+    if (kind == 0) begin
+      reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+    end else begin
+      reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+      isolate(m);
+      set_soft_repair(1'b0);
+      set_infield_group(1);
+    end
+  end
+  finish_soft_test(m);
+endtask
+
+// Hot traffic on the live window's words, so functional writes meet restore writes
+task automatic follow_window(int m, ref bit follow);
+  while (follow) begin
+    @(tb_cb);
+    if (test_op_addrs[m].size() > 0) begin
+      int base;
+      base = (test_op_addrs[m][$] & ~3) - WINDOW_SLIDE;
+      if (base < 0) base = 0;
+      if (base > mem_words(m) - WINDOW_WORDS) base = mem_words(m) - WINDOW_WORDS;
+      foreach (traffic[m].hot_words[i]) traffic[m].hot_words[i] = base + i % WINDOW_WORDS;
+    end
+  end
+endtask
+
+task automatic test_infield_restore_collision();
+  int m;
+  bit follow;
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0, 0.0);
+  rule_stop[m] = 1'b1;
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  follow = 1'b1;
+  fork
+    follow_window(m, follow);
+  join_none
+  set_traffic(m, 0.7, 0.6);
+  wait_done(run_budget_cycles);
+  follow = 1'b0;
+  check_run(0);
+  set_traffic(m, 0.0);
+  wait_cycles(20);
+  end_moves(m);
+  $display("memory %0d: %0d functional writes within one cycle of a test-side write of their word",
+           m, write_meets[m]);
+  tb_check(write_meets[m] > 0, "no functional write met a restore of its word");
+  finish_soft_test(m);
+endtask
+
+// Test operations stay inside the window that walks up column-fast
+function automatic void check_window_order(int m, string what);
+  int highest;
+  highest = -1;
+  for (int i = 0; i < test_op_addrs[m].size(); i++) begin
+    int addr;
+    addr = int'(test_op_addrs[m][i]);
+    if (highest >= 0 && (addr < highest - 8 || addr > highest + 8)) begin
+      tb_fail($sformatf("%s: test operation %0d at 0x%0h, outside the window below 0x%0h", what,
+                        i, addr, highest));
+      return;
+    end
+    if (addr > highest) highest = addr;
+  end
+endfunction
+
+task automatic test_infield_rowfast_commit();
+  int m;
+  bit [31:0] status;
+  m = 0;
+  soft_bring_up(m, "", 1'b0);
+  reg_write(ra("MODE"), 1 << MODE_INFIELD_GROUP_SHIFT);
+  commit_idle();
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  wait_cycles($urandom_range(200, 20_000));
+  reg_write(ra("MODE"), (1 << MODE_INFIELD_GROUP_SHIFT) | MODE_ROW_FAST);
+  reg_write(ra("CMD"), CMD_COMMIT);
+  reg_read(ra("STATUS"), status);
+  tb_check((status & STATUS_RUN_ACTIVE) && (status & STATUS_RUNCFG_PENDING),
+           $sformatf("STATUS 0x%08h after a MODE commit during the walk", status));
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  expect_ops(m, 0, "walk with a row-fast commit");
+  check_window_order(m, "walk with a row-fast commit");
+
+  // the next walk runs column-fast as well
+  shadow_cfg.addr_mode = 1;
+  active_cfg.addr_mode = 1;
+  run_soft(m);
+  expect_ops(m, 0, "walk after the row-fast commit");
+  check_window_order(m, "walk after the row-fast commit");
+  finish_soft_test(m);
+endtask
+
+// Fail logging fills the FIFO in the window at 0x010, nobody pops, and the abort closes it
+task automatic test_infield_abort_fifo_full();
+  int m;
+  bit [31:0] status;
+  longint abort_cycle;
+  int polls;
+  m = 0;
+  soft_bring_up(m, "fifo_fill", 1'b0);
+  drain_traffic(m);
+  predict_soft(m);
+  tb_check(expect_verdict[m] == VERDICT_FAIL, "model passes the fifo_fill case file");
+  expect_aborted(m);
+  clear_irq();
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    test_op_addrs[k].delete();
+    test_op_write[k].delete();
+    infield_test_cycles[k].delete();
+  end
+  reg_write(ra("CMD"), CMD_RUN_INFIELD | CMD_LOG);
+  last_cmd_cycle = apb.last_cycle;
+  rule_hold[m] = 1'b0;
+
+  polls = 0;
+  do begin
+    wait_cycles(20);
+    reg_read(ra("STATUS"), status);
+    polls++;
+  end while (((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) != 16 && polls < 2000);
+  tb_check(((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) == 16,
+           $sformatf("fail FIFO holds %0d entries, never full", (status >> STATUS_FIFO_COUNT_SHIFT)
+                     & 5'h1F));
+  wait_cycles(200);
+  tb_check(ops_between(m, cycle_now() - 100, cycle_now()) == 0,
+           "the walk goes on with a full fail FIFO");
+  check_soft_state(m, STATE_WINDOW, "with the FIFO full");
+
+  reg_write(ra("CMD"), CMD_ABORT);
+  abort_cycle = apb.last_cycle;
+  wait_done(4000);
+  $display("abort with a full FIFO: done %0d cycles later", irq_done_rise - abort_cycle);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  check_service_state(m, "after the abort with a full FIFO");
+  wait_cycles(300);
+  tb_check(ops_between(m, abort_cycle + 200, cycle_now()) == 0,
+           "test operations after the abort with a full FIFO");
+  for (int i = 0; i < 16; i++) begin
+    bit valid;
+    pop_one(valid);
+    tb_check(valid && popped_log[$].mem == m && popped_log[$].addr >= 'h10 &&
+             popped_log[$].addr < 'h18, $sformatf("fail FIFO entry %0d", i));
+  end
+  finish_soft_test(m);
+endtask
+
+task automatic check_soft_state(int m, int state, string what);
+  select_mem(m);
+  reg_expect(ra("MEM_STATUS"), state << MEMST_STATE_SHIFT, 32'h70, what);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+function automatic bit is_repair_test(string name);
+  case (name)
+    "infield_soft_repair", "infield_soft_repair_exhausted", "infield_soft_repair_spare_fail",
+    "infield_soft_repair_after_rst", "infield_window_edge_soft_repair",
+    "infield_abort_during_repair", "infield_mem_rst_during_repair", "boot_during_soft_repair",
+    "sw_repair_in_service", "sw_repair_live_window", "infield_rst_during_save",
+    "infield_mem_rst_mid_window", "infield_busy_abort", "infield_restore_collision",
+    "infield_rowfast_commit", "infield_abort_fifo_full", "infield_retention_select",
+    "infield_cm_time_soft", "infield_cm_time_soft_repair":
+      return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic run_repair_test(string name);
+  case (name)
+    "infield_soft_repair": test_infield_soft_repair();
+    "infield_soft_repair_exhausted": test_infield_soft_repair_exhausted();
+    "infield_soft_repair_spare_fail": test_infield_soft_repair_spare_fail();
+    "infield_soft_repair_after_rst": test_infield_soft_repair_after_rst();
+    "infield_window_edge_soft_repair": test_infield_window_edge_soft_repair();
+    "infield_abort_during_repair": test_infield_abort_during_repair();
+    "infield_mem_rst_during_repair": test_infield_mem_rst_during_repair();
+    "boot_during_soft_repair": test_boot_during_soft_repair();
+    "sw_repair_in_service": test_sw_repair_in_service();
+    "sw_repair_live_window": test_sw_repair_live_window();
+    "infield_rst_during_save": test_infield_rst_during_save();
+    "infield_mem_rst_mid_window": test_infield_mem_rst_mid_window();
+    "infield_busy_abort": test_infield_busy_abort();
+    "infield_restore_collision": test_infield_restore_collision();
+    "infield_rowfast_commit": test_infield_rowfast_commit();
+    "infield_abort_fifo_full": test_infield_abort_fifo_full();
+    "infield_retention_select": test_infield_retention_select();
+    "infield_cm_time_soft": test_infield_cm_time_soft(1'b0);
+    "infield_cm_time_soft_repair": test_infield_cm_time_soft(1'b1);
+    default: tb_fail($sformatf("no test named %s", name));
+  endcase
+endtask
