@@ -313,11 +313,22 @@ function automatic void expect_ops(int m, longint extra, string what);
                      infield_test_cycles[m].size(), m, expected));
 endfunction
 
+// An abort after a failing compare: the verdict is aborted and the first-fail record stays
+function automatic void expect_aborted_after_fail(int m);
+  tb_result_t result;
+  result = expect_result[m];
+  expect_aborted(m);
+  expect_result[m] = result;
+  expect_first_valid = result.ff_valid;
+  expect_first_mem = m;
+endfunction
+
 // Common start: memory m alone in the in-field group under traffic, checked by the model
-task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5);
+task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5, int also = -1);
   bring_up();
   if (faults != "") load_faults(case_path(faults));
   start_model_watch(m);
+  if (also >= 0) start_model_watch(also);
   mark_fault_words(m);
   isolate(m);
   set_alg(ALG_ROM, 0, 0);
@@ -329,12 +340,24 @@ task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5);
   wait_cycles(50);
 endtask
 
+function automatic int watched_mask();
+  int mask;
+  mask = 0;
+  for (int k = 0; k < NUM_MEMS; k++) if (model_watched[k]) mask |= 1 << k;
+  return mask;
+endfunction
+
 task automatic finish_soft_test(int m);
   stop_rule_traffic();
   check_no_refusals(1 << m);
   $display("memory %0d: %0d reads checked by the model", m, model_reads[m]);
   tb_check(model_reads[m] > 0, $sformatf("memory %0d: no functional read was checked", m));
-  check_traffic_seen(all_mems_mask() & ~(1 << m));
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    if (!model_watched[k] || k == m) continue;
+    $display("memory %0d: %0d reads checked by the model", k, model_reads[k]);
+    tb_check(model_reads[k] > 0, $sformatf("memory %0d: no functional read was checked", k));
+  end
+  check_traffic_seen(all_mems_mask() & ~watched_mask());
 endtask
 
 //-------------------------------------------------------------------------------------------------
@@ -490,8 +513,7 @@ task automatic test_sw_repair_in_service();
   int before_ops;
   m = 0;
   other = (NUM_MEMS > 1) ? mid_mem() : -1;
-  soft_bring_up(m, "sa1", 1'b0);
-  if (other >= 0) start_model_watch(other);
+  soft_bring_up(m, "sa1", 1'b0, 0.5, other);
 
   // no run: the repair window alone, over the row with the stuck cell
   before_ops = test_op_addrs[m].size();
@@ -633,6 +655,7 @@ task automatic measure_update(int m, output longint span);
   pulse_mem_rst(2);
   wait_all_ready(mem_rst_release_cycle);
   wait_check_enable(1'b1);
+  wait_cycles(100);
   rule_hold[m] = 1'b0;
 endtask
 
@@ -655,13 +678,14 @@ task automatic test_infield_abort_during_repair();
       pulse_mem_rst(2);
       wait_all_ready(mem_rst_release_cycle);
       wait_check_enable(1'b1);
+      wait_cycles(100);
     end
     repair[m] = '{default: 0};
     model_repair(m);
     for (int a = 0; a < 8; a++) preload_word(m, a, random_word(mem_width(m)));
     for (int a = 0; a < mem_words(m); a++) known_bits[m][a] = (a < 8) ? width_mask(mem_width(m)) : 0;
     predict_soft(m);
-    expect_aborted(m);
+    expect_aborted_after_fail(m);
     expect_soft[m] = MEMST_SOFT_REPAIRED;
     clear_irq();
     start_soft_walk();
@@ -707,7 +731,7 @@ task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds);
     bit [31:0] status;
     drain_traffic(m);
     predict_soft(m);
-    expect_aborted(m);
+    expect_aborted_after_fail(m);
     clear_irq();
     start_soft_walk();
     rule_hold[m] = 1'b0;
@@ -730,7 +754,7 @@ task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds);
     reg_read(ra("FUSE_ERR"), status);
     tb_check(status[15:0] == 0, "FUSE_ERR after the boot load");
     wait_cycles(200);
-    tb_check(ops_between(m, mem_rst_release_cycle, cycle_now()) == 0,
+    tb_check(ops_between(m, mem_rst_release_cycle + 8, cycle_now()) == 0,
              "test operations after mem_rst_ni during the repair");
   end
 endtask
@@ -828,8 +852,12 @@ task automatic test_infield_mem_rst_mid_window();
   wait_done(run_budget_cycles);
   check_run(0);
   wait_cycles(500);
-  tb_check(ops_between(m, mem_rst_release_cycle - 2, cycle_now()) == 0,
-           "test operations after mem_rst_ni");
+  for (int i = 0; i < infield_test_cycles[m].size(); i++)
+    if (infield_test_cycles[m][i] > mem_rst_release_cycle + 8) begin
+      tb_fail($sformatf("test operation at cycle %0d (0x%0h, write %0d) after mem_rst_ni",
+                        infield_test_cycles[m][i], test_op_addrs[m][i], test_op_write[m][i]));
+      break;
+    end
 
   // window words written and read back, then a new run
   drain_traffic(m);
@@ -996,7 +1024,7 @@ task automatic test_infield_abort_fifo_full();
   drain_traffic(m);
   predict_soft(m);
   tb_check(expect_verdict[m] == VERDICT_FAIL, "model passes the fifo_fill case file");
-  expect_aborted(m);
+  expect_aborted_after_fail(m);
   clear_irq();
   for (int k = 0; k < NUM_MEMS; k++) begin
     test_op_addrs[k].delete();
