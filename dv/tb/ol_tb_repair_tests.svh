@@ -417,9 +417,23 @@ task automatic test_infield_soft_repair_after_rst();
   set_fuse_record(0, fuse);
   soft_bring_up(0, "sa1", 1'b1);
   pulse_rst($urandom_range(1, 8));
-  wait_cycles(RESYNC_CYCLES + 50);
+  wait_cycles(RESYNC_CYCLES);
   reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
   check_repair_outputs(0, "after rst_ni");
+
+  // the image returns once resynchronization has captured the chain
+  select_mem(0);
+  begin
+    bit [31:0] word0;
+    int polls;
+    polls = 0;
+    do begin
+      reg_read(ra("REPAIR_W0"), word0);
+      polls++;
+    end while (word0 != fuse_w0(fuse) && polls < 1000);
+    $display("REPAIR_W0 shows the fuse repair %0d cycles after rst_ni", cycle_now() -
+             rst_release_cycle);
+  end
   check_repair_words(0);
   isolate(0);
   set_alg(ALG_ROM, 0, 0);
