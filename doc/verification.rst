@@ -73,9 +73,47 @@ entries by operation and then by memory.
    * - ``olm_reg(name)``
      - A register address by its header name without ``OL_REG_``. Indexed registers are written
        ``MEM_CFG(3)`` or ``MEM_CFG[3]``. An unknown name gives ``0xFFFFFFFF``.
+   * - ``olm_run_infield(mem, alg, background, either_down)``
+     - One in-field walk over a memory, without soft repair.
+   * - ``olm_run_infield_soft(mem, alg, background, either_down, enable)``
+     - The same walk with soft repair when ``enable`` is 1, changing the model's repair register.
+   * - ``olm_soft_status``, ``olm_soft_count``, ``olm_soft_row``, ``olm_soft_entry``,
+       ``olm_soft_reruns``, ``olm_soft_rerun_fails``
+     - The soft repair of a memory's last walk: ``MEM_STATUS`` bits 14 and 15, the rows taken in
+       order with their entries, and the reruns and how many of them failed.
+   * - ``olm_repair_word(mem, index)``
+     - The model's repair register as ``REPAIR_W0`` (index 0) or ``REPAIR_W1`` shows it.
+   * - ``olm_sw_repair_free(mem, row)``
+     - A free-row software repair of a memory in service. Returns the entry taken, or -1 when
+       both are in use.
+   * - ``olm_fault_word(mem, addr)``
+     - 1 when a fault sits on the word's array cells or on the spare cells it maps to now.
 
 A bad argument also prints a line starting with ``error:`` on the standard error, which the test
 runner counts as a failure.
+
+In-field walks
+~~~~~~~~~~~~~~
+
+A walk saves the words that enter each window, runs every element over the window's eight words
+and restores the words that leave it, all at transaction level. With soft repair, a window whose
+compares failed handles its failing rows in ascending order. A row that an enabled entry already
+names, or a row with no free entry left, marks the memory exhausted. Otherwise the lowest free
+entry takes the row. If the window took a spare, its elements run once more, and any fail of that
+rerun marks the memory exhausted too. The restore then writes the saved words through the new
+mapping, so they land in the spare row. A free-row software repair does the same for one row:
+it reads the row's words through the old mapping and writes them back through the new one, which
+is what the repair window does and what the slide or close does when the row sits in the live
+window.
+
+Functional reads are predicted from the same arrays. The testbench applies every accepted
+functional write with ``olm_write`` and compares every accepted read with ``olm_read``, bit by
+bit where the word's last write is known. The model runs a whole walk at once when the testbench
+starts it, so a word that a repair moves between two differently faulty places can read its old
+value until the hardware has moved it. The testbench takes a snapshot of every word before the
+prediction, and a word whose predicted value differs afterwards may read the old value until the
+new one has been seen once. Random writes keep off such words and off every word that
+``olm_fault_word`` names while a run can move them, so the expected values stay exact.
 
 The fail map of a memory collects, per row, the bits that failed in its last run. The exhaustive
 search tries no spare I/O and then every bit in ascending order, and takes the first choice that
@@ -333,6 +371,24 @@ background and column-fast addressing on a zero preload.
    * - ``bira.faults``
      - a two-bit word, bit 17 failing in four rows and one more single-bit fail
      - repairable with rows 0x010 and 0x1FC and the spare I/O on bit 17
+   * - ``soft_two_rows.faults``
+     - a state coupling in row 0x080 and a stuck-at in row 0x297
+     - 2, 0, 0x201, and in-field soft repair takes both spares
+   * - ``soft_spare_fail.faults``
+     - a stuck-at in row 0x297 and one in spare row 0
+     - 1, 0, 0xA5C, and the in-field rerun fails on the spare
+   * - ``soft_two_in_window.faults``
+     - stuck-at cells in rows 0, 1 and 2
+     - 1, 0, 0x001, two spares in the first window and none left for row 2
+   * - ``soft_first_window.faults``
+     - a stuck-at in row 1
+     - 1, 0, 0x005, in the first in-field window
+   * - ``window_edge.faults``
+     - a falling write at 0x400 sets bit 5 at 0x403
+     - 5, 0, 0x403, the last read of the in-field window at 0x3FC
+   * - ``fifo_fill.faults``
+     - bit 0 stuck at 1 in the eight words from 0x010
+     - 1, 0, 0x010, and 36 failing compares in two in-field windows
 
 March C- writes 0 over a 0 only in its first element, and only where the preload or an earlier
 run left a 0. The w0 write disturb is therefore caught on a zero preload or from the second run
@@ -347,8 +403,11 @@ Model self-test
 specification and the March algorithm article: the ROM words, register addresses, fuse words and
 parity, every fault kind under March C- and under a read-write-read RAM program, backgrounds,
 row-fast order, the signature, repair and faults in the spares, retention pauses, the order of
-effects within one write, the fault-list checks and the exhaustive search on hand-made maps. It
-also runs every case file. It is built with any C99 compiler and takes the case folder as its
+effects within one write, the fault-list checks and the exhaustive search on hand-made maps. The
+in-field cases cover the spare taken per failing row, two rows in one window, both entries in
+use, a fail in a spare row in use, a failing rerun, the window-edge fault, the retention program
+in a window and free-row software repair, each with the repair words and the functional values
+before and after. It also runs every case file. It is built with any C99 compiler and takes the case folder as its
 argument, for example:
 
 .. code-block:: sh
@@ -364,14 +423,14 @@ Verilator 5.
 What is not built yet
 ---------------------
 
-The model covers offline runs of one batch, the fail log, the signature, the fault kinds above,
-repair, fuse words and the exhaustive BIRA search. It does not yet model the following, and tests
+The model covers offline runs of one batch, in-field walks with soft repair, free-row software
+repair, the fail log, the signature, the fault kinds above, repair, fuse words and the exhaustive
+BIRA search. It does not yet model the following, and tests
 that need them take their expected values from elsewhere or wait:
 
 - the block's own redundancy analysis (must-repair rules and the eight-entry table) and the
   repair register it loads,
 - the boot run that reloads repair from the fuse box, with ``FUSE_ERR`` for bad records,
-- in-field window runs and the functional read values during them,
 - batch formation under the power budget, and the skipped, cancelled and aborted verdicts, which
   the testbench derives from the registers it wrote.
 

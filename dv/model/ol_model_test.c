@@ -865,6 +865,18 @@ static void test_soft_repair(void)
   olm_run_infield_soft(0, OL_ALG_ROM, OL_BG_SOLID, 1, 0);
   expect_pass("window_edge.faults descending, repaired", 0);
 
+  setup_default();
+  load_case("soft_first_window.faults");
+  infield(OL_ALG_ROM, 1);
+  expect_ff("soft_first_window.faults", 0, 1, 0, 0x005, 0, 0x8);
+  expect_soft("soft_first_window.faults", repaired, 1, 1, 0);
+  expect("soft_first_window.faults row", olm_soft_row(0, 0), 1);
+
+  setup_default();
+  load_case("fifo_fill.faults");
+  infield(OL_ALG_ROM, 0);
+  expect_ff("fifo_fill.faults", 0, 1, 0, 0x010, 0, 0x1);
+
   /* the retention program in a window has no pause */
   setup_default();
   load_case("retention.faults");
