@@ -24,14 +24,15 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - After either core reset the collars empty their test queues, and the controller waits for
        both resets to end and every collar to be idle, then resets credits, expectations and
        reservations.
-     - ``rst_mid_batch``, ``memrst_alone_traffic``, ``infield_rst_ctrl``, ``infield_memrst``
+     - ``rst_mid_batch``, ``memrst_alone_traffic``, ``infield_rst_ctrl``, ``infield_memrst``,
+       ``infield_rst_during_save``, ``infield_mem_rst_mid_window``
    * - DR-02
      - After ``rst_ni`` alone, soft allocation forgets a fuse repair held in a collar and hands
        the same spare row to a new fail.
      - high
      - The collar's repair register is the only record. Soft allocation captures the chain and
        takes a free entry from the target's own segment, or reports repair exhausted.
-     - planned ``infield_soft_repair_after_rst``
+     - ``infield_soft_repair_after_rst``
    * - DR-03
      - ``rst_ni`` pulses during the boot load, or the two resets are released in the other order,
        and no boot follows, so ready stays low for ever.
@@ -45,28 +46,28 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - high
      - In service only a new row repair in a free entry is accepted, through a repair window.
        Rewrites, clears and spare I/O changes need a claimed or dirty memory.
-     - ``sw_repair_in_service_refused``; the window path is planned
+     - ``sw_repair_in_service_refused``, ``sw_repair_in_service``, ``sw_repair_live_window``
    * - DR-05
      - An address-mode commit takes effect at a slide, so the slide restores and saves the wrong
        words and the test writes words that were never saved.
      - high
      - In-field runs always use column-fast addressing, the address mode commits only at a run
        start, and the collar keeps the physical address of each saved word.
-     - planned ``infield_rowfast_commit``
+     - ``infield_rowfast_commit``
    * - DR-06
      - A coupling fault seen only by a window's last read reaches the controller after the slide
        has already returned the row to service.
      - high
      - Every window ends with a fence, and the slide or close waits for the fence beat and every
        compare of the window.
-     - planned ``infield_window_edge_soft_repair``
+     - ``infield_window_edge_soft_repair``
    * - DR-07
      - A functional write meets the restore write of the same word and the port choice forms a
        combinational loop.
      - medium
      - Test-side operations use the macro only in a cycle with no functional request, and a word
        stays redirected through the cycle of its restore write.
-     - window model check (``make model``), ``make elab``; planned ``infield_restore_collision``
+     - window model check (``make model``), ``make elab``, ``infield_restore_collision``
    * - DR-08
      - At 16 MHz TCK the result of a JTAG access cannot be ready at the next Capture-DR, and the
        polling scan repeats the access and its side effects.
@@ -97,7 +98,8 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - An in-field abort waits for a window whose reads wait for a full fail FIFO that nobody pops.
      - medium
      - An in-field abort skips the window's remaining test operations and closes the window.
-     - ``infield_abort`` (without a full FIFO); planned ``infield_abort_fifo_full``
+     - ``infield_abort`` (without a full FIFO). ``infield_abort_fifo_full`` fails because the
+       in-field walk does not log (see ``known_issues.rst``)
    * - DR-13
      - An offline claim waits for a cycle without a functional request and never gets one.
      - medium
@@ -138,7 +140,7 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - high
      - After two cycles of blocking, the collar holds ready low for one cycle and issues the
        pending test-side operation. The stolen cycle counts in the four-cycle wait bound.
-     - window model check (``make model``); planned ``infield_busy_abort``
+     - window model check (``make model``), ``infield_busy_abort``
    * - R2-5
      - Software edits a shadow field or the microcode after a commit but before its boundary, and
        the engine runs half of each.

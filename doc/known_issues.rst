@@ -12,12 +12,6 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Soft repair in operation
-     - The in-field walk ignores ``SOFT_REPAIR``. A window fail gives the fail verdict, but no spare
-       row is taken and no rerun follows, so the window rules for soft repair (the abort and
-       collar-reset cases found by the window models) are specified but not built.
-   * - Software repair of a memory in service
-     - Needs the repair window, so such requests are refused with the refused status for now.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
        the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
@@ -25,14 +19,6 @@ Features not yet built
    * - The four-instance JTAG chain at the top level
      - The TAP was run in a chain of four instances only in a bench outside the test suite. No
        committed test runs four instances of ``ol_mbist``.
-
-Tests planned from the window models
-------------------------------------
-
-The window protocol models gave four counterexamples, each now a rule of the specification.
-``infield_rst_during_save`` and ``infield_mem_rst_mid_window`` (stimulus and checks in
-``verification.rst``) are not yet written as top-level tests. ``infield_abort_during_repair``
-and ``infield_mem_rst_during_repair`` need soft repair, which is not built.
 
 Weaknesses
 ----------
@@ -45,9 +31,6 @@ Weaknesses
    * - Retention fails report the retention program's element numbers (1 and 3)
      - In ``FF_INFO`` and the fail FIFO they cannot be told apart from elements 1 and 3 of the
        selected algorithm when a run has the retention option.
-   * - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone
-     - The register file keeps a copy of the repair it wrote, and the controller reset clears it,
-       while the collars keep their repairs. The copy returns with the next chain operation.
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
@@ -61,11 +44,8 @@ Weaknesses
        groups are asynchronous.
    * - The shared functional monitor is off for memories under in-field test
      - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
-       access is not. The in-field tests check those memories with their own monitor and the
-       same scoreboard instead.
-   * - In-field runs of the retention pass
-     - Nothing prevents ``ALG.select = 3`` in an in-field run, which would pause each window.
-       The reference model's window walk has no pause, and no test covers it.
+       access is not. The in-field tests check those memories with their own monitor, against
+       the same scoreboard or against the reference model.
    * - Full Verilator build of the testbench
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
@@ -83,6 +63,19 @@ Failing tests
        pending) clear when it is read right after the commit, although the shadow differs from
        the active copy. The run itself executes exactly 10n operations and matches the model.
        The cause is not yet found.
+   * - ``infield_mem_rst_during_repair`` and ``boot_during_soft_repair`` (both
+       configurations, marked ``known``)
+     - ``mem_rst_ni`` alone between the first window's last test operation and the soft update
+       fires the design's assertion that a row update only goes to a collar with its repair
+       loaded. The registers and repair outputs after the boot load are as expected. A reset
+       after the update is clean.
+   * - ``infield_retention_select`` (both configurations, marked ``known``)
+     - With ``ALG.select = 3`` the in-field walk trips the retention unit's assertion on reads
+       after the pause and does not end within the run budget, while the specification runs the
+       retention program in a window without pauses.
+   * - ``infield_abort_fifo_full`` (both configurations, marked ``known``)
+     - With fail logging in an in-field run the fail FIFO stays empty, so the walk never waits on
+       a full FIFO and the case of an abort during that wait is not reached.
 
 Mutants not yet caught
 ----------------------

@@ -968,7 +968,8 @@ are checked after every run, and the records through the ``MEM_SEL`` view.
 These checks run in every test:
 
 - A scoreboard per memory keeps its own copy of every functional write with its bit mask, and
-  checks every accepted read against it. Bits written by the test side stay marked until
+  checks every accepted read against it. The soft repair and window tests check their in-field
+  memories against the reference model instead (see "In-field walks"). Bits written by the test side stay marked until
   ``RELEASE``, and an accepted read of such a bit fails. Words behind a spare that was never
   written, and all words after a collar reset, are unknown and not compared.
 - In service every accepted transfer must reach the macro in its own cycle, and a macro access
@@ -1234,13 +1235,124 @@ fixed.
      - Byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI`` merge as the strobes select, and
        leave other memories' values alone.
      - passing
+   * - ``infield_soft_repair``
+     - 1, 16
+     - ``soft_two_rows`` on memory 0 under 50% random load with soft repair on. Rows 0x080 and
+       0x297 take entries 0 and 1, two reruns add 80 operations each, fail verdict with the
+       model's record, soft-repaired bit, no repair interrupt, ``REPAIR_W0``/``W1`` and repair
+       outputs as the model gives, every functional read as the model predicts. A second walk
+       passes and takes no spare. Prints the run time and the longest wait.
+     - passing (191,855 cycles at 1, 193,941 at 16, longest wait 2)
+   * - ``infield_soft_repair_exhausted``
+     - 1, 16
+     - Both entries fuse-loaded on other rows, then ``sa1``: exhausted bit, repair interrupt and
+       output, fail verdict, repair unchanged and no rerun.
+     - passing
+   * - ``infield_soft_repair_spare_fail``
+     - 1, 16
+     - ``soft_spare_fail``: row 0x297 takes the defective spare row 0, the rerun fails, both soft
+       bits and the interrupt are set, entry 1 stays free, and reads of the row return what the
+       defective spare holds.
+     - passing
+   * - ``infield_soft_repair_after_rst``
+     - 1, 16
+     - A fuse repair in entry 0, ``rst_ni`` alone, then ``sa1`` with soft repair. ``REPAIR_W0``
+       shows the fuse repair again after resynchronization, and the soft repair takes entry 1
+       while entry 0 stays.
+     - passing
+   * - ``infield_window_edge_soft_repair``
+     - 1, 16
+     - ``window_edge``, ascending: the fault is seen only by the last read of the window at
+       0x3FC. Row 0x100 is repaired before the slide, and its reads return the functional data.
+     - passing
+   * - ``infield_abort_during_repair``
+     - 1, 16
+     - ``soft_first_window``. An undisturbed walk measures the time from the first window's last
+       operation to the update on the repair outputs. Four more walks are aborted between 10
+       cycles after that operation and 2 cycles after the update time. The update still lands,
+       no test write reaches the row before it, the verdict is aborted with the record kept, and
+       the row reads back correctly from the spare.
+     - passing
+   * - ``infield_mem_rst_during_repair``
+     - 1, 16
+     - Same fault and timing, with ``mem_rst_ni`` alone for one to three cycles instead of the
+       abort. Aborted verdict, repair outputs and ``REPAIR_W0``/``W1`` equal the fuse image after
+       the boot, no ``FUSE_ERR``, and no test operation after the reset.
+     - failing: the design's assertion on a row update to an unloaded collar fires (listed as
+       known)
+   * - ``boot_during_soft_repair``
+     - 1, 16
+     - As ``infield_mem_rst_during_repair`` with a fuse record holding entry 1 and the spare I/O,
+       so the boot load that follows the collar reset has something to restore. A last walk
+       then takes entry 0.
+     - failing: same assertion (listed as known)
+   * - ``sw_repair_in_service``
+     - 1, 16
+     - Free-row software repairs of memory 0 under traffic: with no run (exactly one save and one
+       restore per word of the row), during a walk on memory 3 (sixteen-memory build), and
+       during a walk on memory 0 on a row outside the live window (refused when both entries
+       are in use). Status, repair outputs, ``REPAIR_W0``/``W1`` and every read against the model.
+     - passing
+   * - ``sw_repair_live_window``
+     - 1, 16
+     - A free-row repair of a row that the live window holds. It is done, the walk runs exactly
+       its own operations with no repair window and no rerun, passes, and the row reads back
+       from the spare.
+     - passing
+   * - ``infield_rst_during_save``
+     - 1, 16
+     - ``rst_ni`` alone for one cycle at each offset 0 to 11 from the first save read, under
+       functional requests to the first window's words. No test operation after the reset, the
+       memory in service, and every read, including the window words, against the model.
+     - passing
+   * - ``infield_mem_rst_mid_window``
+     - 1, 16
+     - ``mem_rst_ni`` alone for one cycle inside the first windows of memory 0 (two stages each
+       way). Aborted verdict, no test operation after the internal reset, window words written
+       and read back, and a new walk as the model predicts with exactly its operations.
+     - passing
+   * - ``infield_busy_abort``
+     - 1, 16
+     - A functional request in every cycle on the window's memory, then an abort, and in a
+       second walk ``rst_ni`` alone. The test side goes quiet, no request waits more than four
+       cycles, and every read matches the model.
+     - passing
+   * - ``infield_restore_collision``
+     - 1, 16
+     - 70% load, 60% writes, with the hot words following the live window. Counts functional
+       writes within one cycle of a test-side write of the same word (at least one needed), and
+       checks every read against the model.
+     - passing
+   * - ``infield_rowfast_commit``
+     - 1, 16
+     - A row-fast ``MODE`` commit during a column-fast walk: the run group is pending, the walk
+       runs exactly its operations inside a window that moves up column-fast, and so does the
+       next walk.
+     - passing
+   * - ``infield_abort_fifo_full``
+     - 1, 16
+     - ``fifo_fill`` with fail logging and nobody popping: the FIFO fills to 16 in the window at
+       0x010, the walk waits, and the abort closes the window. Aborted verdict, no test
+       operation after it, and the 16 entries name the stuck words.
+     - failing: the in-field walk logs nothing (listed as known)
+   * - ``infield_retention_select``
+     - 1, 16
+     - ``ALG.select = 3`` with ``RET_DELAY`` above 40,000, soft repair on, ``retention`` and
+       ``sa1``. Each window runs w0, r0, w1, r1 without a pause, so the retention faults stay
+       hidden, ``sa1`` fails at element 1 and row 0x297 is repaired with one rerun of 32
+       operations, within 220,000 cycles.
+     - failing: the retention pause logic asserts during the walk (listed as known)
+   * - ``infield_cm_time_soft``, ``infield_cm_time_soft_repair``
+     - 1, 16
+     - ``infield_cm_time`` with soft repair on, fault-free and with ``sa1`` (one repaired row and
+       one rerun). Within 220,000 cycles and a wait of four. The runs print ``MEASURED
+       infield_cm_soft_cycles=N max_wait=W repaired_rows=R``.
+     - passing (fault-free 191,258 at 1 and 191,726 at 16, one row 192,455 and 192,535, longest
+       wait 1)
 
 Planned tests
 ~~~~~~~~~~~~~
 
-Most of these need features that the specification describes and that are not built yet: soft
-repair in operation and the repair window for a memory in service. The in-field tests that need
-neither are planned cases that the in-field tests above do not yet reach.
 ``bira_random_maps`` needs fault lists written at run time, and the unit testbench of the
 analysis covers the random maps meanwhile.
 
@@ -1250,29 +1362,6 @@ analysis covers the random maps meanwhile.
 
    * - Test
      - Case
-   * - ``infield_soft_repair_after_rst``
-     - A fuse repair in a collar, ``rst_ni`` alone, then a window fail with soft repair: the
-       free entry is taken from the collar's own register and the fuse repair stays.
-   * - ``infield_rowfast_commit``
-     - A commit of row-fast addressing during an in-field run changes nothing until the next
-       run, and every window saves and restores the words it tests.
-   * - ``infield_window_edge_soft_repair``
-     - A coupling fault seen only by a window's last read: the slide waits for the fence and the
-       compare, and the row is repaired before it returns to service.
-   * - ``infield_restore_collision``
-     - A functional write to a window word in the cycle of its restore write: the read after it
-       returns the write.
-   * - ``infield_abort_fifo_full``
-     - An in-field abort while the window's reads wait for a full fail FIFO that nobody pops.
-   * - ``infield_busy_abort``
-     - A functional request in every cycle to a memory with a live window, then an abort: the
-       restore steals its cycles and the abort completes.
-   * - ``infield_rst_during_save``, ``infield_mem_rst_mid_window``,
-       ``infield_abort_during_repair``, ``infield_mem_rst_during_repair``
-     - The counterexamples of the window models, as described under "Tests from the models".
-   * - ``sw_repair_window``
-     - A free-row software repair of a memory in service under traffic: the window opens over
-       the row's block, the data moves into the spare row and every read stays correct.
    * - ``bira_random_maps``
      - Random fail maps of the specification's distribution through BIRA runs, verdict against
        the model's exhaustive search and assignment applied to the map.
