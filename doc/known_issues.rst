@@ -28,9 +28,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Retention fails report the retention program's element numbers (1 and 3)
-     - In ``FF_INFO`` and the fail FIFO they cannot be told apart from elements 1 and 3 of the
-       selected algorithm when a run has the retention option.
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
@@ -58,11 +55,6 @@ Failing tests
 
    * - Test
      - State
-   * - ``commit_last_element`` (both configurations, marked ``known`` in the test list)
-     - A budget commit during the last element of a batch leaves ``STATUS`` bit 8 (power
-       pending) clear when it is read right after the commit, although the shadow differs from
-       the active copy. The run itself executes exactly 10n operations and matches the model.
-       The cause is not yet found.
    * - ``infield_mem_rst_during_repair`` and ``boot_during_soft_repair`` (both
        configurations, marked ``known``)
      - ``mem_rst_ni`` alone between the first window's last test operation and the soft update
@@ -81,6 +73,6 @@ Mutants not yet caught
 ----------------------
 
 Row 13 of the mutant table (the hold state entering the retention pass instead of the drain)
-names ``commit_last_element``, which fails on the unchanged design, so the row cannot be judged
-and ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and 20)
-were each killed in a run outside CI.
+names ``commit_last_element``, which now passes on the unchanged design. The row has not been run
+yet, so ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and
+20) were each killed in a run outside CI.
