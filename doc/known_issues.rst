@@ -62,9 +62,9 @@ Failing tests
        loaded. The registers and repair outputs after the boot load are as expected. A reset
        after the update is clean.
    * - ``infield_retention_select`` (both configurations, marked ``known``)
-     - With ``ALG.select = 3`` the in-field walk trips the retention unit's assertion on reads
-       after the pause and does not end within the run budget, while the specification runs the
-       retention program in a window without pauses.
+     - With ``ALG.select = 3`` the in-field walk runs without pauses and every check of the test
+       passes, but the retention unit's assertion that a read follows the pause fires once per
+       read element of each window.
    * - ``infield_abort_fifo_full`` (both configurations, marked ``known``)
      - With fail logging in an in-field run the fail FIFO stays empty, so the walk never waits on
        a full FIFO and the case of an abort during that wait is not reached.

@@ -1341,7 +1341,7 @@ fixed.
        ``sa1``. Each window runs w0, r0, w1, r1 without a pause, so the retention faults stay
        hidden, ``sa1`` fails at element 1 and row 0x297 is repaired with one rerun of 32
        operations, within 220,000 cycles.
-     - failing: the retention pause logic asserts during the walk (listed as known)
+     - failing: the retention unit's pause assertion fires in every window (listed as known)
    * - ``infield_cm_time_soft``, ``infield_cm_time_soft_repair``
      - 1, 16
      - ``infield_cm_time`` with soft repair on, fault-free and with ``sa1`` (one repaired row and

@@ -1654,7 +1654,8 @@ int olm_soft_status(int mem)
   if (result == NULL) {
     return -1;
   }
-  return (result->repaired ? OL_MEMST_SOFT_REPAIRED : 0) | (result->exhausted ? OL_MEMST_SOFT_EXHAUSTED : 0);
+  return (int)((result->repaired ? OL_MEMST_SOFT_REPAIRED : 0) |
+               (result->exhausted ? OL_MEMST_SOFT_EXHAUSTED : 0));
 }
 
 int olm_soft_count(int mem)

@@ -623,8 +623,7 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Aborts and resets around a soft repair
 
-// Cycles from the end of the first window's element operations to the update on the repair
-// outputs, measured on an undisturbed run
+// Saves and element operations of the first window
 function automatic int first_window_ops(int m);
   return WINDOW_WORDS + int'(window_program_ops(active_cfg.alg));
 endfunction
@@ -685,7 +684,6 @@ task automatic test_infield_abort_during_repair();
   measure_update(m, span);
 
   for (int round = 0; round < 4; round++) begin
-    int restores_before;
     // back to the fuse image, then a walk aborted during the repair
     drain_traffic(m);
     if (round > 0) begin
@@ -697,7 +695,8 @@ task automatic test_infield_abort_during_repair();
     repair[m] = '{default: 0};
     model_repair(m);
     for (int a = 0; a < 8; a++) preload_word(m, a, random_word(mem_width(m)));
-    for (int a = 0; a < mem_words(m); a++) known_bits[m][a] = (a < 8) ? width_mask(mem_width(m)) : 0;
+    for (int a = 0; a < mem_words(m); a++)
+      known_bits[m][a] = (a < 8) ? width_mask(mem_width(m)) : 0;
     predict_soft(m);
     expect_aborted_after_fail(m);
     expect_soft[m] = MEMST_SOFT_REPAIRED;
@@ -708,7 +707,6 @@ task automatic test_infield_abort_during_repair();
     ops_done = infield_test_cycles[m][first_window_ops(m) - 1];
     offset = 10 + (round * (span - 8)) / 3;
     wait_cycles(offset);
-    restores_before = infield_test_cycles[m].size();
     reg_write(ra("CMD"), CMD_ABORT);
     abort_cycle = apb.last_cycle;
     fork
@@ -717,7 +715,7 @@ task automatic test_infield_abort_during_repair();
     join
     $display("round %0d: abort %0d cycles after the window, update at %0d, abort at %0d", round,
              abort_cycle - ops_done, rose, abort_cycle);
-    tb_check(rose >= 0 || tb_cb.irq_repair !== 1'b0, "no update after an abort during the repair");
+    tb_check(rose >= 0, "no update after an abort during the repair");
     for (int i = first_window_ops(m); i < test_op_addrs[m].size(); i++)
       if (test_op_write[m][i] && (test_op_addrs[m][i] >> mem_col_bits(m)) == 1 &&
           infield_test_cycles[m][i] <= rose)
