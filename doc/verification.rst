@@ -1314,8 +1314,9 @@ fixed.
    * - ``infield_busy_abort``
      - 1, 16
      - A functional request in every cycle on the window's memory, then an abort, and in a
-       second walk ``rst_ni`` alone. The test side goes quiet, no request waits more than four
-       cycles, and every read matches the model.
+       second walk ``rst_ni`` alone. The restore still reaches the macro by stealing cycles, the
+       test side then goes quiet, no request waits more than four cycles, and every read matches
+       the model.
      - passing
    * - ``infield_restore_collision``
      - 1, 16

@@ -917,6 +917,12 @@ task automatic test_infield_busy_abort();
     wait_cycles(300);
     tb_check(ops_between(m, cycle_now() - 200, cycle_now()) == 0,
              $sformatf("%s under full load: test operations go on", kind ? "rst_ni" : "abort"));
+
+    // the close or the collar's own restore can only issue by stealing cycles
+    $display("%s under full load: %0d test-side accesses after it", kind ? "rst_ni" : "abort",
+             ops_between(m, event_cycle, cycle_now()));
+    tb_check(ops_between(m, event_cycle, cycle_now()) > 0,
+             "no restore under full load after the window was given up");
     $display("%s under full load: longest wait %0d", kind ? "rst_ni" : "abort",
              traffic[m].max_wait);
     tb_check(traffic[m].max_wait <= 4, "a functional request waited more than four cycles");
