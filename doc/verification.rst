@@ -1290,8 +1290,8 @@ fixed.
      - 1, 16
      - Free-row software repairs of memory 0 under traffic: with no run (exactly one save and one
        restore per word of the row), during a walk on memory 3 (sixteen-memory build), and
-       during a walk on memory 0 on a row outside the live window (refused when both entries
-       are in use). Status, repair outputs, ``REPAIR_W0``/``W1`` and every read against the model.
+       during a walk on memory 0 on a row outside the live window (in the sixteen-memory build
+       both entries are in use by then, so it is refused with the repair interrupt). Status, repair outputs, ``REPAIR_W0``/``W1`` and every read against the model.
      - passing
    * - ``sw_repair_live_window``
      - 1, 16

@@ -517,6 +517,12 @@ task automatic sw_repair_free(int m, int row, output int entry);
   tb_check(((status >> STATUS_SWREP_SHIFT) & 3) == (entry < 0 ? SWREP_REFUSED : SWREP_DONE),
            $sformatf("memory %0d: software repair of row 0x%0h ends with status %0d", m, row,
                      (status >> STATUS_SWREP_SHIFT) & 3));
+  if (entry < 0) begin
+    bit [31:0] irq_status;
+    reg_read(ra("IRQ_STATUS"), irq_status);
+    tb_check(irq_status[2] && tb_cb.irq_repair === 1'b1,
+             "no repair interrupt for a free-row request with both entries in use");
+  end
 endtask
 
 task automatic test_sw_repair_in_service();
