@@ -1321,8 +1321,9 @@ fixed.
    * - ``infield_restore_collision``
      - 1, 16
      - 70% load, 60% writes, with the hot words following the live window. Counts functional
-       writes within one cycle of a test-side write of the same word (at least one needed), and
-       checks every read against the model.
+       writes within one cycle of a restore write of the same word (at least one needed), and
+       checks every read against the model. With the solid background a test write of any data
+       other than all zeros or all ones is a restore.
      - passing
    * - ``infield_rowfast_commit``
      - 1, 16

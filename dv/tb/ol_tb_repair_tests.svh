@@ -78,6 +78,7 @@ task automatic model_watch(int m);
   bit prev_men;
   bit prev_wen;
   int prev_mem_addr;
+  longint unsigned prev_din;
   vif = func_vifs[m];
   monitors[m].enabled = 1'b0;
   prev_transfer = 1'b0;
@@ -99,14 +100,16 @@ task automatic model_watch(int m);
         if (last_test_write[m].exists(prev_addr) &&
             cycle_now() - 1 - last_test_write[m][prev_addr] <= 1)
           write_meets[m]++;
-      end
-      else model_func_read(m, prev_addr, vif.mon.rdata);
+      end else model_func_read(m, prev_addr, vif.mon.rdata);
     end
     if (prev_men && !(prev_transfer && !vif.mon.err && prev_mem_addr == prev_addr)) begin
       infield_test_cycles[m].push_back(cycle_now() - 1);
       test_op_addrs[m].push_back(prev_mem_addr);
       test_op_write[m].push_back(prev_wen);
-      if (prev_wen) begin
+      // With the solid background an element writes all zeros or all ones, so any other data is
+      // a restore
+      if (prev_wen && (prev_din & width_mask(mem_width(m))) != 0 &&
+          (prev_din & width_mask(mem_width(m))) != width_mask(mem_width(m))) begin
         last_test_write[m][prev_mem_addr] = cycle_now() - 1;
         if (last_func_write[m].exists(prev_mem_addr) &&
             cycle_now() - 1 - last_func_write[m][prev_mem_addr] <= 1)
@@ -122,6 +125,7 @@ task automatic model_watch(int m);
     prev_men = vif.mon.men;
     prev_wen = vif.mon.wen;
     prev_mem_addr = int'(vif.mon.mem_addr);
+    prev_din = vif.mon.din;
   end
 endtask
 
@@ -981,8 +985,8 @@ task automatic test_infield_restore_collision();
   set_traffic(m, 0.0);
   wait_cycles(20);
   end_moves(m);
-  $display("memory %0d: %0d functional writes within one cycle of a test-side write of their word",
-           m, write_meets[m]);
+  $display("memory %0d: %0d functional writes within one cycle of a restore of their word", m,
+           write_meets[m]);
   tb_check(write_meets[m] > 0, "no functional write met a restore of its word");
   finish_soft_test(m);
 endtask
