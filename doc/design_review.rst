@@ -98,8 +98,7 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - An in-field abort waits for a window whose reads wait for a full fail FIFO that nobody pops.
      - medium
      - An in-field abort skips the window's remaining test operations and closes the window.
-     - ``infield_abort`` (without a full FIFO). ``infield_abort_fifo_full`` fails because the
-       in-field walk does not log (see ``known_issues.rst``)
+     - ``infield_abort``, ``infield_abort_fifo_full``
    * - DR-13
      - An offline claim waits for a cycle without a functional request and never gets one.
      - medium

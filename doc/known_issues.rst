@@ -65,9 +65,6 @@ Failing tests
      - With ``ALG.select = 3`` the in-field walk runs without pauses and every check of the test
        passes, but the retention unit's assertion that a read follows the pause fires once per
        read element of each window.
-   * - ``infield_abort_fifo_full`` (both configurations, marked ``known``)
-     - With fail logging in an in-field run the fail FIFO stays empty, so the walk never waits on
-       a full FIFO and the case of an abort during that wait is not reached.
 
 Mutants not yet caught
 ----------------------

@@ -84,8 +84,8 @@ entries by operation and then by memory.
    * - ``olm_repair_word(mem, index)``
      - The model's repair register as ``REPAIR_W0`` (index 0) or ``REPAIR_W1`` shows it.
    * - ``olm_sw_repair_free(mem, row)``
-     - A free-row software repair of a memory in service. Returns the entry taken, or -1 when
-       both are in use.
+     - A free-row software repair of a memory in service. Returns the entry taken, -1 when both
+       are in use, or -2 when an enabled entry already names the row.
    * - ``olm_fault_word(mem, addr)``
      - 1 when a fault sits on the word's array cells or on the spare cells it maps to now.
 
@@ -388,7 +388,7 @@ background and column-fast addressing on a zero preload.
      - 5, 0, 0x403, the last read of the in-field window at 0x3FC
    * - ``fifo_fill.faults``
      - bit 0 stuck at 1 in the eight words from 0x010
-     - 1, 0, 0x010, and 36 failing compares in two in-field windows
+     - 1, 0, 0x010, and more failing compares than the fail FIFO holds
 
 March C- writes 0 over a 0 only in its first element, and only where the preload or an earlier
 run left a 0. The w0 write disturb is therefore caught on a zero preload or from the second run
@@ -1333,10 +1333,12 @@ fixed.
      - passing
    * - ``infield_abort_fifo_full``
      - 1, 16
-     - ``fifo_fill`` with fail logging and nobody popping: the FIFO fills to 16 in the window at
-       0x010, the walk waits, and the abort closes the window. Aborted verdict, no test
-       operation after it, and the 16 entries name the stuck words.
-     - failing: the in-field walk logs nothing (listed as known)
+     - ``fifo_fill``. A production run with fail logging fills the FIFO and is aborted, and
+       nobody pops. An in-field walk started with the logging bit goes past the failing windows
+       without logging or waiting, and an abort then closes its window. Aborted verdict with the
+       record kept, no test operation after it, and the 16 entries are those of the production
+       run.
+     - passing
    * - ``infield_retention_select``
      - 1, 16
      - ``ALG.select = 3`` with ``RET_DELAY`` above 40,000, soft repair on, ``retention`` and

@@ -900,6 +900,7 @@ static void test_soft_repair(void)
   olm_write(0, 0x14, 0, ONES64);
   expect("spare word after a write", olm_read(0, 0x14), 0);
   expect("repaired word keeps its array fault", olm_fault_word(0, 0x14), 1);
+  expect("row already in a spare", olm_sw_repair_free(0, 5), -2);
   expect("second free row", olm_sw_repair_free(0, 9), 1);
   expect("no free row", olm_sw_repair_free(0, 11), -1);
   expect("software repair register", olm_repair_word(0, 0), 0x02013005);

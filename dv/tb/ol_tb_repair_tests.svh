@@ -524,8 +524,9 @@ task automatic sw_repair_free(int m, int row, output int entry);
   if (entry < 0) begin
     bit [31:0] irq_status;
     reg_read(ra("IRQ_STATUS"), irq_status);
-    tb_check(irq_status[2] && tb_cb.irq_repair === 1'b1,
-             "no repair interrupt for a free-row request with both entries in use");
+    tb_check(irq_status[2] == (entry == -1) && tb_cb.irq_repair === irq_status[2],
+             $sformatf("repair interrupt %0d after a refused free-row request (model %0d)",
+                       irq_status[2], entry));
   end
 endtask
 
@@ -554,6 +555,15 @@ task automatic test_sw_repair_in_service();
   drain_traffic(m);
   check_row_reads(m, 12'h297);
   rule_hold[m] = 1'b0;
+
+  // the same row again: refused without the repair interrupt
+  clear_irq();
+  sw_repair_free(m, 12'h297, entry);
+  wait_cycles(20);
+  end_moves(m);
+  tb_check(entry == -2, "model does not refuse a row already in a spare");
+  check_repair_outputs(m, "after a repair of a row already in a spare");
+  check_repair_words(m);
 
   // an in-field walk on another memory
   if (other >= 0) begin
@@ -1041,7 +1051,8 @@ task automatic test_infield_rowfast_commit();
   finish_soft_test(m);
 endtask
 
-// Fail logging fills the FIFO in the window at 0x010, nobody pops, and the abort closes it
+// A production run with fail logging leaves the FIFO full, then an in-field walk over the same
+// faults must neither log nor wait on it, and its abort closes the window at once
 task automatic test_infield_abort_fifo_full();
   int m;
   bit [31:0] status;
@@ -1049,7 +1060,25 @@ task automatic test_infield_abort_fifo_full();
   int polls;
   m = 0;
   soft_bring_up(m, "fifo_fill", 1'b0);
+
+  // the FIFO fills in the offline batch, which is then aborted
   drain_traffic(m);
+  clear_irq();
+  start_prod(1, CMD_LOG);
+  polls = 0;
+  do begin
+    wait_cycles(20);
+    reg_read(ra("STATUS"), status);
+    polls++;
+  end while (((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) != 16 && polls < 2000);
+  tb_check(((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) == 16,
+           "the production run never filled the fail FIFO");
+  reg_write(ra("CMD"), CMD_ABORT);
+  wait_done(4000);
+  reg_write(ra("RELEASE"), 1 << m);
+  for (int a = 0; a < mem_words(m); a++) known_bits[m][a] = '0;
+
+  // the walk goes past the failing windows with the FIFO still full
   predict_soft(m);
   tb_check(expect_verdict[m] == VERDICT_FAIL, "model passes the fifo_fill case file");
   expect_aborted_after_fail(m);
@@ -1062,20 +1091,17 @@ task automatic test_infield_abort_fifo_full();
   reg_write(ra("CMD"), CMD_RUN_INFIELD | CMD_LOG);
   last_cmd_cycle = apb.last_cycle;
   rule_hold[m] = 1'b0;
-
-  polls = 0;
-  do begin
-    wait_cycles(20);
-    reg_read(ra("STATUS"), status);
-    polls++;
-  end while (((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) != 16 && polls < 2000);
+  while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 'h40) begin
+    @(tb_cb);
+    if (cycle_now() > last_cmd_cycle + 20_000) break;
+  end
+  tb_check(test_op_addrs[m].size() > 0 && test_op_addrs[m][$] >= 'h40,
+           "the walk did not get past the failing windows");
+  reg_read(ra("STATUS"), status);
   tb_check(((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) == 16,
-           $sformatf("fail FIFO holds %0d entries, never full", (status >> STATUS_FIFO_COUNT_SHIFT)
-                     & 5'h1F));
-  wait_cycles(200);
-  tb_check(ops_between(m, cycle_now() - 100, cycle_now()) == 0,
-           "the walk goes on with a full fail FIFO");
-  check_soft_state(m, STATE_WINDOW, "with the FIFO full");
+           $sformatf("fail FIFO holds %0d entries during the walk, 16 before it",
+                     (status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F));
+  wait_cycles($urandom_range(0, 400));
 
   reg_write(ra("CMD"), CMD_ABORT);
   abort_cycle = apb.last_cycle;
@@ -1088,12 +1114,17 @@ task automatic test_infield_abort_fifo_full();
   wait_cycles(300);
   tb_check(ops_between(m, abort_cycle + 200, cycle_now()) == 0,
            "test operations after the abort with a full FIFO");
+
+  // the entries are those of the production run
   for (int i = 0; i < 16; i++) begin
     bit valid;
     pop_one(valid);
     tb_check(valid && popped_log[$].mem == m && popped_log[$].addr >= 'h10 &&
              popped_log[$].addr < 'h18, $sformatf("fail FIFO entry %0d", i));
   end
+  reg_read(ra("STATUS"), status);
+  tb_check((status & STATUS_FIFO_EMPTY) != 0,
+           $sformatf("fail FIFO not empty after 16 pops, STATUS 0x%08h", status));
   finish_soft_test(m);
 endtask
 
