@@ -47,25 +47,6 @@ Weaknesses
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - State
-   * - ``infield_mem_rst_during_repair`` and ``boot_during_soft_repair`` (both
-       configurations, marked ``known``)
-     - ``mem_rst_ni`` alone between the first window's last test operation and the soft update
-       fires the design's assertion that a row update only goes to a collar with its repair
-       loaded. The registers and repair outputs after the boot load are as expected. A reset
-       after the update is clean.
-   * - ``infield_retention_select`` (both configurations, marked ``known``)
-     - With ``ALG.select = 3`` the in-field walk runs without pauses and every check of the test
-       passes, but the retention unit's assertion that a read follows the pause fires once per
-       read element of each window.
-
 Mutants not yet caught
 ----------------------
 

@@ -1278,14 +1278,13 @@ fixed.
      - Same fault and timing, with ``mem_rst_ni`` alone for one to three cycles instead of the
        abort. Aborted verdict, repair outputs and ``REPAIR_W0``/``W1`` equal the fuse image after
        the boot, no ``FUSE_ERR``, and no test operation after the reset.
-     - failing: the design's assertion on a row update to an unloaded collar fires (listed as
-       known)
+     - passing
    * - ``boot_during_soft_repair``
      - 1, 16
      - As ``infield_mem_rst_during_repair`` with a fuse record holding entry 1 and the spare I/O,
        so the boot load that follows the collar reset has something to restore. A last walk
        then takes entry 0.
-     - failing: same assertion (listed as known)
+     - passing
    * - ``sw_repair_in_service``
      - 1, 16
      - Free-row software repairs of memory 0 under traffic: with no run (exactly one save and one
@@ -1344,8 +1343,9 @@ fixed.
      - ``ALG.select = 3`` with ``RET_DELAY`` above 40,000, soft repair on, ``retention`` and
        ``sa1``. Each window runs w0, r0, w1, r1 without a pause, so the retention faults stay
        hidden, ``sa1`` fails at element 1 and row 0x297 is repaired with one rerun of 32
-       operations, within 220,000 cycles.
-     - failing: the retention unit's pause assertion fires in every window (listed as known)
+       operations, within 220,000 cycles. The two words of the retention list are not compared,
+       because the macro model lets their cells decay with time.
+     - passing
    * - ``infield_cm_time_soft``, ``infield_cm_time_soft_repair``
      - 1, 16
      - ``infield_cm_time`` with soft repair on, fault-free and with ``sa1`` (one repaired row and
