@@ -180,6 +180,16 @@ and result therefore always belong to its last BIRA run, and a run without BIRA 
 alone. MISR mode counts as no BIRA here, because raw reads carry no fail and the analysis would
 clear every repair.
 
+Each memory has its own capture slice, which takes a compare in one cycle from the fail mask, the
+row and the slice's registers alone. A slice holds two must-repair rows with a flag for a third,
+the spare I/O bit with a conflict flag, four (row, bit) entries and the overflow flag. A fail
+matches its row and bit against every entry in parallel. A row that is in the table on another
+bit becomes a must-repair row and loses its entry in the same cycle, so the table rows are
+distinct and none is a must-repair row. The search relies on this and counts the rows of a
+candidate without comparing them. Assertions in the slice check it, together with the limit of
+two entries per bit. The search takes three cycles per memory plus two for each candidate, and
+there are at most five candidates, so a memory takes at most 13 cycles.
+
 At the end of a batch's last pass, where a run without BIRA would take the verdicts, the scheduler
 goes to ``ST_ANALYZE`` and pulses ``analyze_i``. The engine has ended and every comparator of the
 run is idle at that point, so no fail is still on its way to a slice. The search takes a few
@@ -251,7 +261,8 @@ through the same steps:
 
 #. inject ``OP_WIN_OPEN`` with the base as index (first window) or ``OP_WIN_SLIDE``,
 #. start the engine with ``base_index`` = base, ``last_index`` = base+7, the memory alone in the
-   mask, column-fast addressing and neither MISR nor logging, and wait for ``done_o``,
+   mask, column-fast addressing, no MISR and fail logging as the ``CMD`` start asked for it, and
+   wait for ``done_o``,
 #. inject ``OP_FENCE`` and wait until ``fence_o`` of the memory's ``ol_resp`` has pulsed and its
    ``idle_o`` is high.
 
@@ -339,9 +350,10 @@ window on its own.
    * - ``ol_online`` port
      - Direction
      - Meaning
-   * - ``start_i``, ``abort_i``
+   * - ``start_i``, ``log_i``, ``abort_i``
      - in
-     - start pulse and abort level from ``ST_INFIELD``
+     - start pulse with the fail-logging bit of its ``CMD`` write, and abort level from
+       ``ST_INFIELD``
    * - ``pending_i``, ``apply_o``
      - both
      - pending field groups and the boundaries at which they move
