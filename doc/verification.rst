@@ -88,6 +88,8 @@ entries by operation and then by memory.
        are in use, or -2 when an enabled entry already names the row.
    * - ``olm_fault_word(mem, addr)``
      - 1 when a fault sits on the word's array cells or on the spare cells it maps to now.
+   * - ``olm_set_infield_log(enable)``
+     - Later walks append their failing compares to the fail log, which they do not clear.
 
 A bad argument also prints a line starting with ``error:`` on the standard error, which the test
 runner counts as a failure.
@@ -388,7 +390,8 @@ background and column-fast addressing on a zero preload.
      - 5, 0, 0x403, the last read of the in-field window at 0x3FC
    * - ``fifo_fill.faults``
      - bit 0 stuck at 1 in the eight words from 0x010
-     - 1, 0, 0x010, and more failing compares than the fail FIFO holds
+     - 1, 0, 0x010, and 48 failing compares in-field, 16 of them before the window at 0x010
+       ends
 
 March C- writes 0 over a 0 only in its first element, and only where the preload or an earlier
 run left a 0. The w0 write disturb is therefore caught on a zero preload or from the second run
@@ -1332,11 +1335,10 @@ fixed.
      - passing
    * - ``infield_abort_fifo_full``
      - 1, 16
-     - ``fifo_fill``. A production run with fail logging fills the FIFO and is aborted, and
-       nobody pops. An in-field walk started with the logging bit goes past the failing windows
-       without logging or waiting, and an abort then closes its window. Aborted verdict with the
-       record kept, no test operation after it, and the 16 entries are those of the production
-       run.
+     - ``fifo_fill`` with fail logging and nobody popping: the FIFO fills to 16 in the window at
+       0x010 and the walk waits. The abort closes the window within 4,000 cycles. Aborted verdict
+       with the record kept, no test operation after it, and the 16 entries are the model's first
+       16.
      - passing
    * - ``infield_retention_select``
      - 1, 16

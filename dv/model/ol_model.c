@@ -1486,6 +1486,7 @@ struct soft_result {
 };
 
 static struct soft_result soft_results[MAX_MEMS];
+static int infield_log;
 
 static int row_of(const struct memory *mem, int addr)
 {
@@ -1548,7 +1549,7 @@ static unsigned window_pass(int m, int base, int alg, int background, int either
         if (((read_word(mem, addr) ^ data) & width_mask(mem->width)) != 0) {
           failing |= 1u << offset;
         }
-        compare(m, addr, element, step, data, 0, 0);
+        compare(m, addr, element, step, data, 0, infield_log);
       }
     }
     if (word & OL_UC_LAST) {
@@ -1641,6 +1642,13 @@ int olm_run_infield_soft(int mem, int alg, int background, int either_down, int 
     }
   }
   return 0;
+}
+
+/* Fail logging of later soft-repair walks. The fail log is not cleared, as an in-field start
+   leaves the fail FIFO as it is. */
+void olm_set_infield_log(int enable)
+{
+  infield_log = enable != 0;
 }
 
 static const struct soft_result *soft_record(int mem, const char *caller)

@@ -67,6 +67,7 @@ int olm_soft_rerun_fails(int mem);
 int olm_repair_word(int mem, int index);
 int olm_sw_repair_free(int mem, int row);
 int olm_fault_word(int mem, int addr);
+void olm_set_infield_log(int enable);
 
 #ifdef __cplusplus
 }

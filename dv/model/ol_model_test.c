@@ -874,8 +874,16 @@ static void test_soft_repair(void)
 
   setup_default();
   load_case("fifo_fill.faults");
+  olm_set_infield_log(1);
   infield(OL_ALG_ROM, 0);
+  olm_set_infield_log(0);
   expect_ff("fifo_fill.faults", 0, 1, 0, 0x010, 0, 0x1);
+  expect("fifo_fill.faults log count", olm_log_count(), 48);
+  expect_log("fifo_fill.faults", 0, 0x010, 1, 0, 0x1);
+  expect_log("fifo_fill.faults", 4, 0x013, 3, 0, 0x1);
+  expect_log("fifo_fill.faults", 11, 0x013, 5, 0, 0x1);
+  expect_log("fifo_fill.faults", 12, 0x010, 1, 0, 0x1);
+  expect_log("fifo_fill.faults", 15, 0x013, 1, 0, 0x1);
 
   /* the retention program in a window has no pause */
   setup_default();

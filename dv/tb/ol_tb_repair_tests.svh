@@ -11,6 +11,7 @@ import "DPI-C" function int olm_soft_reruns(input int mem);
 import "DPI-C" function int olm_repair_word(input int mem, input int index);
 import "DPI-C" function int olm_sw_repair_free(input int mem, input int row);
 import "DPI-C" function int olm_fault_word(input int mem, input int addr);
+import "DPI-C" function void olm_set_infield_log(input int enable);
 
 localparam int MEMST_SOFT_REPAIRED = 1 << 14;
 localparam int MEMST_SOFT_EXHAUSTED = 1 << 15;
@@ -1056,36 +1057,22 @@ task automatic test_infield_rowfast_commit();
   finish_soft_test(m);
 endtask
 
-// A production run with fail logging leaves the FIFO full, then an in-field walk over the same
-// faults must neither log nor wait on it, and its abort closes the window at once
+// Fail logging fills the FIFO in the window at 0x010, nobody pops, and the abort closes it
 task automatic test_infield_abort_fifo_full();
   int m;
   bit [31:0] status;
   longint abort_cycle;
   int polls;
+  int log_start;
   m = 0;
   soft_bring_up(m, "fifo_fill", 1'b0);
-
-  // the FIFO fills in the offline batch, which is then aborted
   drain_traffic(m);
-  clear_irq();
-  start_prod(1, CMD_LOG);
-  polls = 0;
-  do begin
-    wait_cycles(20);
-    reg_read(ra("STATUS"), status);
-    polls++;
-  end while (((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) != 16 && polls < 2000);
-  tb_check(((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) == 16,
-           "the production run never filled the fail FIFO");
-  reg_write(ra("CMD"), CMD_ABORT);
-  wait_done(4000);
-  reg_write(ra("RELEASE"), 1 << m);
-  for (int a = 0; a < mem_words(m); a++) known_bits[m][a] = '0;
-
-  // the walk goes past the failing windows with the FIFO still full
+  log_start = olm_log_count();
+  olm_set_infield_log(1);
   predict_soft(m);
-  tb_check(expect_verdict[m] == VERDICT_FAIL, "model passes the fifo_fill case file");
+  olm_set_infield_log(0);
+  tb_check(expect_verdict[m] == VERDICT_FAIL && olm_log_count() - log_start > 16,
+           "model does not overfill the FIFO with the fifo_fill case file");
   expect_aborted_after_fail(m);
   clear_irq();
   for (int k = 0; k < NUM_MEMS; k++) begin
@@ -1096,17 +1083,20 @@ task automatic test_infield_abort_fifo_full();
   reg_write(ra("CMD"), CMD_RUN_INFIELD | CMD_LOG);
   last_cmd_cycle = apb.last_cycle;
   rule_hold[m] = 1'b0;
-  while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 'h40) begin
-    @(tb_cb);
-    if (cycle_now() > last_cmd_cycle + 20_000) break;
-  end
-  tb_check(test_op_addrs[m].size() > 0 && test_op_addrs[m][$] >= 'h40,
-           "the walk did not get past the failing windows");
-  reg_read(ra("STATUS"), status);
+
+  polls = 0;
+  do begin
+    wait_cycles(20);
+    reg_read(ra("STATUS"), status);
+    polls++;
+  end while (((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) != 16 && polls < 2000);
   tb_check(((status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F) == 16,
-           $sformatf("fail FIFO holds %0d entries during the walk, 16 before it",
+           $sformatf("fail FIFO holds %0d entries, never full",
                      (status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F));
-  wait_cycles($urandom_range(0, 400));
+  wait_cycles(200);
+  tb_check(ops_between(m, cycle_now() - 100, cycle_now()) == 0,
+           "the walk goes on with a full fail FIFO");
+  check_soft_state(m, STATE_WINDOW, "with the FIFO full");
 
   reg_write(ra("CMD"), CMD_ABORT);
   abort_cycle = apb.last_cycle;
@@ -1120,12 +1110,18 @@ task automatic test_infield_abort_fifo_full();
   tb_check(ops_between(m, abort_cycle + 200, cycle_now()) == 0,
            "test operations after the abort with a full FIFO");
 
-  // the entries are those of the production run
+  // the FIFO holds the model's first 16 entries and nothing after them
+  popped_log.delete();
   for (int i = 0; i < 16; i++) begin
     bit valid;
+    int k;
     pop_one(valid);
-    tb_check(valid && popped_log[$].mem == m && popped_log[$].addr >= 'h10 &&
-             popped_log[$].addr < 'h18, $sformatf("fail FIFO entry %0d", i));
+    k = log_start + i;
+    tb_check(valid && popped_log[$].mem == m && popped_log[$].addr == olm_log_addr(k) &&
+             popped_log[$].element == olm_log_element(k) &&
+             popped_log[$].step == olm_log_step(k) && popped_log[$].mask == olm_log_mask(k),
+             $sformatf("fail FIFO entry %0d: %p, model 0x%0h element %0d step %0d", i,
+                       popped_log[$], olm_log_addr(k), olm_log_element(k), olm_log_step(k)));
   end
   reg_read(ra("STATUS"), status);
   tb_check((status & STATUS_FIFO_EMPTY) != 0,
