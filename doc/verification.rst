@@ -390,8 +390,7 @@ background and column-fast addressing on a zero preload.
      - 5, 0, 0x403, the last read of the in-field window at 0x3FC
    * - ``fifo_fill.faults``
      - bit 0 stuck at 1 in the eight words from 0x010
-     - 1, 0, 0x010, and 48 failing compares in-field, 16 of them before the window at 0x010
-       ends
+     - 1, 0, 0x010, and 48 failing compares in-field
 
 March C- writes 0 over a 0 only in its first element, and only where the preload or an earlier
 run left a 0. The w0 write disturb is therefore caught on a zero preload or from the second run
