@@ -1256,6 +1256,12 @@ fixed.
        bits and the interrupt are set, entry 1 stays free, and reads of the row return what the
        defective spare holds.
      - passing
+   * - ``infield_soft_repair_in_spare``
+     - 1, 16
+     - A fuse repair of row 0x010 in entry 0 onto the defective spare row 0 of ``spare_row``. The
+       window fails in the spare, which sets the exhausted bit and the repair interrupt, takes
+       no spare and runs no rerun.
+     - passing
    * - ``infield_soft_repair_after_rst``
      - 1, 16
      - A fuse repair in entry 0, ``rst_ni`` alone, then ``sa1`` with soft repair. ``REPAIR_W0``

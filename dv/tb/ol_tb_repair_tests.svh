@@ -415,6 +415,20 @@ task automatic test_infield_soft_repair_spare_fail();
   finish_soft_test(0);
 endtask
 
+// A fuse repair in entry 0 onto a defective spare row: the fail in the spare takes no spare
+task automatic test_infield_soft_repair_in_spare();
+  set_fuse_record(0, '{row0_en: 1'b1, row0: 12'h010, row1_en: 1'b0, row1: 0, io_en: 1'b0,
+                       io: 0});
+  soft_bring_up(0, "spare_row", 1'b1);
+  run_soft(0);
+  tb_check(expect_soft[0] == MEMST_SOFT_EXHAUSTED && expect_verdict[0] == VERDICT_FAIL &&
+           expect_result[0].ff_addr == 12'h041 && !repair[0].row1_en,
+           "model differs for a fail in a spare row in use");
+  tb_check(tb_cb.irq_repair === 1'b1, "irq_repair_o low after a fail in a spare row");
+  expect_ops(0, 0, "fail in a spare row");
+  finish_soft_test(0);
+endtask
+
 // A fuse repair in entry 0, then rst_ni alone: the soft repair must take entry 1
 task automatic test_infield_soft_repair_after_rst();
   tb_repair_t fuse;
@@ -1143,7 +1157,7 @@ function automatic bit is_repair_test(string name);
     "sw_repair_in_service", "sw_repair_live_window", "infield_rst_during_save",
     "infield_mem_rst_mid_window", "infield_busy_abort", "infield_restore_collision",
     "infield_rowfast_commit", "infield_abort_fifo_full", "infield_retention_select",
-    "infield_cm_time_soft", "infield_cm_time_soft_repair":
+    "infield_cm_time_soft", "infield_cm_time_soft_repair", "infield_soft_repair_in_spare":
       return 1'b1;
     default: return 1'b0;
   endcase
@@ -1170,6 +1184,7 @@ task automatic run_repair_test(string name);
     "infield_retention_select": test_infield_retention_select();
     "infield_cm_time_soft": test_infield_cm_time_soft(1'b0);
     "infield_cm_time_soft_repair": test_infield_cm_time_soft(1'b1);
+    "infield_soft_repair_in_spare": test_infield_soft_repair_in_spare();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
