@@ -69,6 +69,9 @@ int olm_sw_repair_free(int mem, int row);
 int olm_fault_word(int mem, int addr);
 void olm_set_infield_log(int enable);
 
+/* Instance contexts */
+int olm_select(int index);
+
 #ifdef __cplusplus
 }
 #endif
