@@ -163,7 +163,7 @@ synth:
 # tools that make ci needs
 check-tools:
 	@missing=; \
-	for tool in $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(SBY) $(YOSYS) \
+	for tool in $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(SBY) $(YOSYS) eqy \
 	  yosys-abc yices-smt2 $(PYTHON) shuf cc c++; do \
 	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
 	done; \

@@ -2,7 +2,8 @@
 """Apply each enabled mutant to a copy of the RTL and run its test.
 
 A mutant is killed when its test fails, the testbench watchdog included. A
-wall-clock time-out is no kill. The run fails if a row survives without a
+wall-clock time-out is no kill. A row whose test is `eqy` is instead proved
+equivalent to the unchanged unit by eqy, with assertions left out as in synthesis. The run fails if a row survives without a
 waiver, if a row cannot be run (its line is gone, it does not build or its run
 timed out), or if more than two rows are waived. A row that cannot be run must
 leave the table.
@@ -18,6 +19,8 @@ import sys
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 MAX_WAIVED = 2
+# A row whose test column holds this is proved equivalent to the design instead of run.
+EQUIVALENCE = "eqy"
 
 
 def read_words(path):
@@ -77,11 +80,33 @@ def run_test(runner, rtl_list, test, out, log_path):
                               stdin=subprocess.DEVNULL).returncode
 
 
+def prove_equivalent(row, rtl_list, work):
+    # The unit of the row and its copy with the mutant, read as synthesis reads them, so
+    # assertion code leaves both sides
+    gold = os.path.dirname(os.path.abspath(row["file"]))
+    gate = os.path.dirname(rtl_list)
+    unit = os.path.basename(row["file"])
+    top = os.path.splitext(unit)[0]
+    sides = []
+    for side, folder in (("gold", gold), ("gate", gate)):
+        sides.append(f"[{side}]\nread_slang -I {folder} {folder}/ol_pkg.sv {folder}/{unit} "
+                     f"--top {top}\nprep -top {top}\n")
+    job = os.path.join(work, "equiv.eqy")
+    with open(job, "w") as handle:
+        handle.write("\n".join(sides) + "\n[strategy sat]\nuse sat\ndepth 2\n")
+    with open(os.path.join(work, "equiv.log"), "w") as log:
+        code = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "equiv"), job], stdout=log,
+                              stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL).returncode
+    return "equivalent" if code == 0 else "not proved equivalent"
+
+
 def judge(row, args, runner):
     work = os.path.join(args.out, row["id"])
     rtl_list = mutate(row, args.rtl, args.out)
     if rtl_list is None:
         return "line gone"
+    if row["test"] == EQUIVALENCE:
+        return prove_equivalent(row, rtl_list, work)
     log_path = os.path.join(work, "test.log")
     code = run_test(runner, rtl_list, row["test"], os.path.join(work, "test"), log_path)
     if code == 1:
@@ -123,7 +148,7 @@ def main():
         print(f"mutants: {len(rows) - len(enabled)} rows not run, their units are not yet in "
               f"{args.units}: {' '.join(waiting)}")
     for row in enabled:
-        if row["test"] not in tests:
+        if row["test"] not in tests and row["test"] != EQUIVALENCE:
             errors.append(f"mutant {row['id']}: test `{row['test']}` is not in {args.tests}"
                           " as a run that is not a known issue")
     if errors:
@@ -135,7 +160,7 @@ def main():
 
     # The tests must pass on the unchanged RTL, or a failure would not show a kill.
     os.makedirs(args.out, exist_ok=True)
-    baseline = sorted({row["test"] for row in enabled})
+    baseline = sorted({row["test"] for row in enabled} - {EQUIVALENCE})
     with futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         codes = pool.map(lambda test: run_test(runner, args.rtl, test,
                                                os.path.join(args.out, "base", test),
@@ -155,7 +180,7 @@ def main():
         note = ""
         if outcome == "survived" and row["status"].startswith("waived"):
             outcome, note = "waived", " (" + row["status"].split(None, 1)[1] + ")"
-        elif outcome != "killed":
+        elif outcome not in ("killed", "equivalent"):
             failures += 1
         counts[outcome] = counts.get(outcome, 0) + 1
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<16} {outcome}{note}")
