@@ -12,10 +12,9 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Coverage and layout targets
-     - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
-       the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
-       and passes but is not part of ``make ci``.
+   * - Layout target
+     - ``make pnr`` does not exist yet, so the routed, timed and equivalence-checked layout is
+       not measured.
 
 Weaknesses
 ----------
@@ -41,6 +40,13 @@ Weaknesses
      - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
        access is not. The in-field tests check those memories with their own monitor, against
        the same scoreboard or against the reference model.
-   * - Full Verilator build of the testbench
-     - It takes about twenty minutes and hits an internal error with ``--debug``, which the
-       coverage step will have to work around.
+   * - The proved restore bound is looser than the steal rule gives
+     - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
+       window, where the steal rule gives 2 and 24. The tighter bound needs an invariant on the
+       save order of an open that the window harness does not have yet.
+   * - The window proofs leave out the repair window
+     - The window harness of ``ol_collar`` sends no ``OP_ROW_OPEN``, so the row open of software
+       repair in service is checked in simulation only, by the bound checker and the tests.
+   * - The engine and stage checkers do not run in simulation
+     - Their models are sized for the proof (indices 0 to 3, two stages each way), so they are
+       not bound into the testbenches. The collar, comparator and fail FIFO checkers are.

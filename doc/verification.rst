@@ -1115,6 +1115,12 @@ line that moved is found by its text if that text is unique in the file, and oth
 number must be updated. At most two rows may be waived, each with its reason in the status
 column.
 
+A row whose test column says ``eqy`` is not simulated. The script reads the unit and its
+mutated copy as synthesis reads them, so the assertion code leaves both, and eqy must prove the
+two equivalent. Rows 36 and 37 change only code that feeds assertions (a loop bound of the BIRA
+slice checks and a term of a window assertion), so no test can catch them and they are proved
+this way instead.
+
 Test plan
 ---------
 
