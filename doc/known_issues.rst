@@ -42,8 +42,8 @@ Weaknesses
        the same scoreboard or against the reference model.
    * - The proved restore bound is looser than the steal rule gives
      - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
-       window, where the steal rule gives 2 and 24. The tighter bound needs an invariant on the
-       save order of an open that the window harness does not have yet.
+       window, where reasoning over the steal rule gives 2 and 24. The tighter bound needs an
+       invariant on the save order of an open that the window harness does not have yet.
    * - The window proofs leave out the repair window
      - The window harness of ``ol_collar`` sends no ``OP_ROW_OPEN``, so the row open of software
        repair in service is checked in simulation only, by the bound checker and the tests.
