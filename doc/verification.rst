@@ -1025,8 +1025,7 @@ Coverage
 ``make coverage`` measures line and branch coverage of ``rtl/`` and reports every cover point.
 The simulator counts no line or branch coverage, so the target builds the testbenches with
 Verilator instead. ``dv/coverage/run.py`` builds each testbench of ``dv/coverage/coverage.list``
-once: the top-level testbench at ``NUM_MEMS`` 16, the three unit testbenches and the chain of
-four instances. Every run of the list then starts the build of its testbench with ``+test=``
+once: the top-level testbench at ``NUM_MEMS`` 16 and the three unit testbenches. Every run of the list then starts the build of its testbench with ``+test=``
 and ``+seed=``, and with ``+verilator+rand+reset+2`` so that registers and memories start from
 values drawn from the seed. A run passes as it does in the simulator, by its ``TEST PASSED``
 line and no error.
@@ -1034,6 +1033,9 @@ line and no error.
 The list holds every test of ``dv/tests/tests.list`` once, at ``NUM_MEMS`` 16 or on its own
 testbench, with the seed of its first line there. The one-memory build is left out. Its RTL is
 the same code at a smaller size, and a second top-level build would add its whole build time.
+The chain of four instances is left out too, because Verilator 5.052 writes a struct type of
+the macro model once per instance of the chain's node into one header, and the C++ compiler
+refuses the second definition.
 
 ``verilator_coverage`` merges the runs' data into ``build/coverage/merged.dat`` and writes
 annotated sources to ``build/coverage/annotated``. The script reads the merged file and folds
