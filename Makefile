@@ -103,11 +103,11 @@ $(ELAB_RUNS): elab-%:
 	$(SYNTH_LINT) -G NUM_MEMS=$*
 
 # coverage
-# One Verilator build per configuration serves every test of the list. Lower C++ optimisation
-# and tasks kept out of line bring the top-level build from about twenty minutes to a few.
+# One Verilator build per configuration serves every test of the list. The C++ is compiled
+# without optimisation, because the top-level testbench becomes one very large function.
 COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique -O1 \
-  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+  --timescale 1ns/1ps --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
 coverage:
 	@mkdir -p $(BUILD)/coverage

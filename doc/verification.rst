@@ -1075,22 +1075,59 @@ and only the sizes compare well.
      - Refused, because the pattern also takes the DPI imports of the testbench.
    * - ``public`` by name for every task and function of ``tb`` and every function of
        ``ol_tb_pkg``, which keeps them out of line
-     - BUILD_RESULT
-   * - ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, ``-O1`` for Verilator and
-       ``--x-assign unique --x-initial unique``
-     - OPT_RESULT
+     - Verilator itself had not finished after 5 minutes of CPU and 2.8 GB, against about a
+       minute and a half for the default build, and the 1800 s build time-out ended it. Not
+       kept.
+   * - ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1`` and ``-O1`` for Verilator
+     - Tried only together with ``public`` above, so no result of its own.
+   * - ``--x-assign unique --x-initial unique``
+     - Kept, so that ``+verilator+rand+reset+2`` draws the initial values from the seed as the
+       simulator's random start does. No effect on the build time was measured.
    * - One build per configuration shared by every test through ``+test=``
      - The testbench already chose its test at run time, so every run of a build reuses it.
    * - The unit testbenches with the same options
      - 186 s (``ol_march_tb``) to 401 s (``ol_bira_tb``) under the same load.
 
-The ``--debug`` internal error seen before was not met, because the target does not use
-``--debug``.
+``make coverage`` therefore builds with the default Verilator options and ``-O0`` for every
+C++ file, and allows each build 3600 s. The ``--debug`` internal error seen before was not met,
+because the target does not use ``--debug``. Keeping the busiest testbench tasks out of line with
+Verilator's ``no_inline_task`` comment inside each task is the next step to try.
 
 Results
 ~~~~~~~
 
-RESULTS_TABLE
+The full target has not yet completed on this tree, so the 90% figures are not measured (see
+the known-issues list). ``dv/coverage/run.py`` with the options of ``make coverage``, run on
+the eight unit-testbench lines of the test list alone before the soft-repair changes, gave the
+figures below for the files those testbenches hold. They show that the flow works end to end
+and are not the target's figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/ol_bira.sv``
+     - 114 of 118 (96.6%)
+     - 42 of 42 (100%)
+   * - ``rtl/ol_collar.sv``
+     - 138 of 140 (98.6%)
+     - 55 of 58 (94.8%)
+   * - ``rtl/ol_collar_window.sv``
+     - 55 of 55 (100%)
+     - 32 of 32 (100%)
+   * - ``rtl/ol_march.sv``
+     - 113 of 123 (91.9%)
+     - 52 of 58 (89.7%)
+   * - ``rtl/ol_pkg.sv``
+     - 27 of 30 (90.0%)
+     - 6 of 6 (100%)
+
+That run hit 21 of its 27 cover points. ``c_must_over`` of ``ol_bira`` and ``c_boundary``,
+``c_fifo_stall`` and ``c_inject_held`` of ``ol_march`` were missed by the unit tests alone, as
+were ``c_restore_loaded`` and ``c_stall`` of the collar checker, which the checker no longer
+has.
 
 Mutants
 -------

@@ -76,41 +76,13 @@ def execute(command, log_path, cwd, timeout):
     return None, time.monotonic() - start
 
 
-def out_of_line(tb_list, path):
-    # Verilator inlines every task and function at each call, which put the whole top-level
-    # test suite into one C++ function too large to compile in time. Public ones stay calls.
-    folder = os.path.dirname(os.path.abspath(tb_list))
-    lines = ["`verilator_config"]
-    for name in sorted(os.listdir(folder)):
-        if not name.endswith((".sv", ".svh")):
-            continue
-        with open(os.path.join(folder, name)) as handle:
-            text = handle.read()
-        if name.endswith("_pkg.sv"):
-            scope = name[:-3]
-            found = re.findall(r"^  function\s+automatic\s+(?:[\w\[\]:\s]+\s)?(\w+)\s*\(", text, re.M)
-            kinds = [("function", item) for item in found]
-        elif name.endswith(".svh") or name == "tb.sv":
-            scope = "tb"
-            kinds = re.findall(r"^\s*(task|function)\s+automatic\s+(?:[\w\[\]:\s]+\s)?(\w+)\s*\(",
-                               text, re.M)
-        else:
-            continue
-        for kind, item in kinds:
-            lines.append(f'public -module "{scope}" -{kind} "{item}"')
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
 def build(config, args, build_jobs):
     work = os.path.join(args.out, f"c{config}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     benches = {os.path.splitext(os.path.basename(path))[0]: path for path in args.bench}
     if config.isdigit():
-        public = os.path.join(work, "public.vlt")
-        out_of_line(args.tb, public)
-        top, sources, params = "tb", [public, "-F", args.tb], [f"-GNUM_MEMS={config}"]
+        top, sources, params = "tb", ["-F", args.tb], [f"-GNUM_MEMS={config}"]
     else:
         path = benches.get(config, os.path.join(args.units, config + ".f"))
         top, sources, params = config, ["-F", path], []
@@ -190,7 +162,7 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=600, help="seconds per run")
-    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     args = parser.parse_args()
 
     for tool in (args.verilator, "verilator_coverage"):
