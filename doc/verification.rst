@@ -1063,7 +1063,7 @@ and only the sizes compare well.
 
    * - Change
      - Result
-   * - Default build with ``-O0`` for the C++ compiler, line and user coverage
+   * - Verilator's ``-O0``, ``-O0`` for the C++ compiler, line and user coverage
      - Verilator wrote a C++ file of 67 MB whose 882,117 lines are a single function, the
        initial block that runs the tests. Every task and function of the testbench was inlined
        at each call, for example the failure report 6,278 times. The compiler had used 4
