@@ -15,6 +15,13 @@ Features not yet built
    * - Layout target
      - ``make pnr`` does not exist yet, so the routed, timed and equivalence-checked layout is
        not measured.
+   * - Coverage figures
+     - ``make coverage`` has not completed on this tree, so the 90% line and branch figures of
+       ``rtl/`` and the hit or missed state of the top-level cover points are not measured. Its
+       top-level Verilator build ran past the build time-out on a machine shared with other
+       jobs, with the testbench's tasks kept out of line, and the default build that the target
+       now uses was not run to its end here. The chain bench is left out of the coverage runs,
+       because Verilator's C++ for it does not compile.
 
 Weaknesses
 ----------
