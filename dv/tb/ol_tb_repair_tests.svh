@@ -981,9 +981,13 @@ task automatic test_infield_busy_abort();
   finish_soft_test(m);
 endtask
 
-// Hot traffic on the live window's words, so functional writes meet restore writes
-task automatic follow_window(int m, ref bit follow);
-  while (follow) begin
+// Hot traffic on the live window's words, so functional writes meet restore writes. The flag
+// is a module variable, because Verilator refuses a ref argument in a task that waits on the
+// clocking block.
+bit following_window;
+
+task automatic follow_window(int m);
+  while (following_window) begin
     @(tb_cb);
     if (test_op_addrs[m].size() > 0) begin
       int base;
@@ -997,20 +1001,19 @@ endtask
 
 task automatic test_infield_restore_collision();
   int m;
-  bit follow;
   m = small_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
   rule_stop[m] = 1'b1;
   predict_soft(m);
   clear_irq();
   start_soft_walk();
-  follow = 1'b1;
+  following_window = 1'b1;
   fork
-    follow_window(m, follow);
+    follow_window(m);
   join_none
   set_traffic(m, 0.7, 0.6);
   wait_done(run_budget_cycles);
-  follow = 1'b0;
+  following_window = 1'b0;
   check_run(0);
   set_traffic(m, 0.0);
   wait_cycles(20);
