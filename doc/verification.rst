@@ -1160,6 +1160,38 @@ two equivalent. Rows 36 and 37 change only code that feeds assertions (a loop bo
 slice checks and a term of a window assertion), so no test can catch them and they are proved
 this way instead.
 
+Results
+~~~~~~~
+
+Every row below was judged by ``make mutants``, on the whole table before the soft-repair
+changes merged and on subsets of rows afterwards, with the test time-out raised to 1500 s on
+the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - The thirty rows of the first draw, before the soft-repair merge
+     - 29 killed, row 10 waived
+   * - ``ol_sched`` rows 6, 8, 9, 11, 12, 13 and 20, after the merge
+     - all killed
+   * - Row 33 (``sw_repair_in_service``) and row 38 (``sw_repair_offline``)
+     - killed
+   * - Row 35
+     - did not build (a stuck bit on an enumerated result) and left the table, and row 39
+       was drawn in its place
+   * - Row 37
+     - proved equivalent by eqy (102 partitions)
+   * - Row 36
+     - EQY36
+   * - Row 34
+     - survived ``rst_first_cycle``, ``infield_soft_repair_after_rst``, ``rst_mid_batch``,
+       ``infield_rst_ctrl`` and ``bira_status_clear``
+   * - Row 39
+     - survived ``infield_soft_repair``, ``sw_repair_in_service`` and
+       ``boot_during_soft_repair``. EQY39
+
 Test plan
 ---------
 
