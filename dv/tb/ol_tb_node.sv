@@ -296,6 +296,7 @@ module ol_tb_node #(
   `include "ol_tb_tests.svh"
   `include "ol_tb_infield_tests.svh"
   `include "ol_tb_extra_tests.svh"
+  `include "ol_tb_repair_tests.svh"
   `include "ol_tb_bira_tests.svh"
 
   // Chain tests
