@@ -157,9 +157,10 @@ Row repairs of memories in service use one more operation. The walk holds ``row_
 and row) until ``row_done_o`` pulses with ``row_result_o``. ``ol_repair`` decides from the image
 when it takes the request: ``ROW_IN_SPARE`` if an enabled entry already names the row (compared
 on the memory's own row bits), otherwise ``ROW_TAKEN`` with the lowest free entry, otherwise
-``ROW_NO_FREE``. It then runs a capture and a rotation in every case, with the memory as the only
-target when a spare is taken, and the assertion ``a_image_tracks_chain`` compares the captured
-bits of that memory with the image the decision came from. The update is cancelled, and the
+``ROW_NO_FREE``. For ``ROW_TAKEN`` it runs a capture and a rotation with the memory as the only
+target, and the assertion ``a_image_tracks_chain`` compares the captured bits of that memory with
+the image the decision came from. The other two results go straight to ``ST_FINISH`` without a
+chain operation, so a walk over a column that cannot be repaired costs no rotation per window. The update is cancelled, and the
 result becomes ``ROW_CANCELLED``, if the request falls or the memory loses its repair-loaded flag
 before the update. Boot loads, BIRA loads and row repairs run one at a time, so a boot load that
 a collar reset makes due waits for a row repair in progress.
@@ -255,8 +256,8 @@ register through ``infield_verdict_we`` and ``infield_verdict``, and ``infield_m
 ``MS_WINDOW`` in ``mem_state_o`` for the memory under test.
 
 The walk takes the memories one at a time in index order, one per cycle. A memory outside the
-group is passed over, and a group member whose weight alone exceeds the budget gets the skipped
-verdict. For a memory of ``n`` words the windows start at 0, 4, ... ``n-8``, and each window goes
+group or out of service (``in_service_i`` low) is passed over, and a group member in service whose
+weight alone exceeds the budget gets the skipped verdict. For a memory of ``n`` words the windows start at 0, 4, ... ``n-8``, and each window goes
 through the same steps:
 
 #. inject ``OP_WIN_OPEN`` with the base as index (first window) or ``OP_WIN_SLIDE``,
@@ -282,9 +283,10 @@ clears its first-fail record. Later windows start the engine without ``run_start
 keeps the first fail over all windows. When the close is home the verdict is fail if the record
 is valid and pass otherwise.
 
-The fence wait is the window boundary. The walk holds ``apply_o.alg`` and ``apply_o.window``
-high while it waits, and takes the algorithm, background and ``either_down`` of the next window
-from the active configuration after the wait. A power commit is different, because it could take
+The fence wait is the window boundary. Once the window's soft repair and rerun are done, the walk
+raises ``apply_o.alg`` and ``apply_o.window`` for the cycle it leaves ``OL_BOUNDARY``, and takes
+the algorithm, background, ``either_down`` and ``SOFT_REPAIR`` of the next window from the
+active configuration at its slide or open. A power commit is different, because it could take
 the memory under test out of the group or put its weight over the budget while the window holds
 ops in flight. When ``pending_i.power`` is set at the end of the fence wait, the walk closes the
 window instead of sliding it, raises ``apply_o.power`` for one cycle once the close is home, and
@@ -300,8 +302,8 @@ Soft repair
 While a window is open the walk collects the rows of the failing compares of its memory as a
 four-bit set, indexed by ``(addr - base) >> C``, and clears the set when the engine starts on the
 window. The fence wait is followed by ``OL_BOUNDARY``, where every compare of the window is in.
-With ``SOFT_REPAIR`` set and a failing row, the walk goes to ``OL_REPAIR`` and asks
-``ol_repair`` for one row at a time, lowest first. ``ROW_TAKEN`` sets the memory's soft-repaired
+With the window's own ``SOFT_REPAIR`` value (taken at its open or slide) set and a failing row,
+the walk goes to ``OL_REPAIR`` and asks ``ol_repair`` for one row at a time, lowest first. ``ROW_TAKEN`` sets the memory's soft-repaired
 bit, ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` set its exhausted bit and pulse the repair event. Once
 the set is empty, a window that took a spare runs again from ``OL_START`` with ``rerun`` set,
 which keeps the first-fail record (no ``run_start``) and the window's algorithm. The next

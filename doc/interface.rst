@@ -627,7 +627,10 @@ Software repair
 
 ``SW_REPAIR`` writes one entry of one memory's repair register. For a memory that is claimed or
 dirty any entry can be written. If a run is testing that memory, the change waits until its batch
-has ended, so a remap never appears in the middle of an element. For a memory in service only a
+has ended, so a remap never appears in the middle of an element. Such a change moves no data, so
+the rows it remaps hold no defined data afterwards, and software rewrites them once ``STATUS``
+shows done. A ``RELEASE`` write that names the memory of a busy software repair is refused with
+``pslverr_o``. For a memory in service only a
 new row repair in a free entry (target 3, "any free row") is accepted. Rewriting or clearing an
 enabled entry, and any spare I/O change, are refused for a memory in service. The free entry is
 chosen from the collar's own register, read by a chain capture, entry 0 before entry 1. A
@@ -636,7 +639,9 @@ request for a free row when both entries are enabled is refused and raises the r
 The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request (busy,
 done or refused) shows in ``STATUS``. Only a write while a request is still busy is refused with
 ``pslverr_o``. A memory in reset or without its repair loaded refuses the request, and so does a
-``mem_rst_ni`` that arrives while the request is still busy.
+``mem_rst_ni`` that arrives while the request is still busy. A request that enables a row entry
+(targets 0 and 1 with the enable bit, and target 3) with a row at or above the memory's row
+count is refused without the repair interrupt, on every path.
 
 A row repair of a memory in service is applied through a repair window, because the spare row
 holds no data yet. The collar saves the row's words (``2**col_bits`` consecutive words starting
@@ -650,13 +655,24 @@ register is left alone and the close still restores the words. The request is th
 the close is done, and only the case without a free entry raises the repair interrupt. A
 software repair does not depend on ``SOFT_REPAIR``.
 
+``rst_ni`` alone drops a busy software repair without an outcome, and ``STATUS`` then shows no
+request. The collar's register holds either the old or the new entry, because an update is
+applied whole or not at all, and ``REPAIR_W0`` and ``REPAIR_W1`` show which once the image has
+been refreshed after the reset. A repair window that was open is restored by the collar on its
+own.
+
+A repair window counts under the power budget with the memory's weight. A request for a memory
+whose weight alone exceeds the active budget is refused, when it is written or when a power
+commit puts the memory over the budget before its repair window has started. With no run active,
+a power commit waits until the repair window has ended.
+
 The repair window needs the test bus, so it starts at a point where no test operation is being
 issued:
 
 .. list-table::
    :header-rows: 1
 
-   * - Activity when the request arrives
+   * - Activity at the point that serves the request
      - When the repair window runs
    * - no run
      - at once
@@ -679,15 +695,21 @@ row is inside the live window when its words lie between the window's base and b
 slide follows, a row among the four leaving words is restored by that slide, and a row among the
 four staying words by the next slide or by the close. For example, with two column bits and the
 window at base 0x40, a request for row 0x11 (words 0x44 to 0x47) is done after the slide to base
-0x48, not after the slide to 0x44. A window boundary serves the window's own soft repair first,
-then the software request. A walk that is being aborted serves no software request, which then
-runs once the walk has ended.
+0x48, not after the slide to 0x44. The case is decided at the window boundary that serves the
+request, not when the request arrives, so a row that a slide has already restored counts as
+outside the window. A window boundary serves the window's own soft repair first, then the
+software request. A walk that is being aborted serves no new software request, which then runs
+once the walk has ended, as does a request that arrives after the walk's last boundary. A
+request whose register change was already made inside the live window is done by the slide or
+close that restores its row, also when the walk is aborted, and is not served a second time.
 
 In-field windows
 ----------------
 
 An in-field run walks the in-field group's memories one at a time in index order, skipping a
-memory whose weight alone exceeds the budget. It always uses column-fast addressing. For a memory
+memory whose weight alone exceeds the budget. A member that is not in service when the walk
+reaches it (claimed or dirty) is passed over and keeps the none verdict, so no window is ever
+open on a memory out of service. It always uses column-fast addressing. For a memory
 of ``n`` words it tests windows of eight consecutive words at bases 0, 4, 8 and so on up to
 ``n-8``, so consecutive windows overlap by half and coupling across a window edge is exercised.
 
@@ -715,7 +737,9 @@ window whose compares failed is repaired before it slides or closes. Its failing
 of the failing compares' physical addresses) are still redirected, because the slide or close
 waits for the window's fence and compares. The rows are handled in ascending order. For each
 one the repair controller captures the chain, takes the lowest free row entry of that collar's
-own register, and updates that collar's register alone while the row is redirected. Fuse-loaded
+own register, and updates that collar's register alone while the row is redirected. A row that
+an enabled entry already names, or that finds no free entry, is answered from the controller's
+image of the register within a few cycles and without a chain operation. Fuse-loaded
 and earlier soft repairs therefore stay, because the collar's register is the only record of
 which spares are in use. Once every failing row has been handled, and if at least one spare was
 taken, the window's elements are run once more on the same eight words (the rerun). The slide or
@@ -732,8 +756,11 @@ when its rows were repaired and the rerun passed. ``MEM_STATUS`` shows whether a
 run. Both bits of the in-field group's memories clear when the run starts. ``REPAIR_W0`` and
 ``REPAIR_W1`` show the register after the repair.
 
-The rerun uses the window's algorithm, background and direction, even when the window boundary
-has just moved new values of them to the active copy. The new values apply from the next window.
+A window uses the ``SOFT_REPAIR`` value, algorithm, background and direction that were active
+when it opened or slid into place, and so does its rerun. At a window boundary the algorithm and
+window groups move to the active copy only once the window's repair and rerun are done, so the
+microcode bank of the rerun stays protected from writes, and new values apply from the next
+window.
 An abort that arrives during the repair lets the update in progress complete. The remaining
 failing rows then get no spare, the rerun is skipped and the window closes.
 

@@ -58,6 +58,8 @@ module ol_repair
     output rep_status_e                sw_status_o,
     input  logic        [MAX_MEMS-1:0] mem_busy_i,
     input  logic        [MAX_MEMS-1:0] mem_offline_i,
+    input  logic        [MAX_MEMS-1:0] over_budget_i,
+    input  logic                       svc_active_i,
     output logic                       repair_event_o
 );
 
@@ -269,9 +271,15 @@ module ol_repair
 
   // A memory in service takes only a new row repair in a free entry, through a repair window.
   logic sw_in_service;
+  logic sw_row_range;
+
+  // A row beyond the memory's rows would remap the row its low bits name
+  assign sw_row_range = sw_repair_i.target == REP_IO ||
+      (!sw_repair_i.enable && sw_repair_i.target != REP_ROW_ANY) ||
+      (sw_repair_i.value & ~row_mask(sw_repair_i.mem)) == '0;
 
   assign sw_in_service = !mem_offline_i[sw_repair_i.mem] && sw_repair_i.target == REP_ROW_ANY &&
-      loaded_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem];
+      loaded_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem] && !over_budget_i[sw_repair_i.mem];
   assign sw_exhausted = sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en &&
       image_q[sw_req_q.mem].row1_en;
 
@@ -304,7 +312,9 @@ module ol_repair
 
     // Software requests. One is taken at a time and the register file refuses the rest.
     if (sw_repair_i.valid && !sw_pend_q) begin
-      if (mem_offline_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem]) begin
+      if (!sw_row_range) begin
+        sw_result_d = REP_ST_REFUSED;
+      end else if (mem_offline_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem]) begin
         sw_pend_d = 1'b1;
         sw_svc_d  = 1'b0;
         sw_req_d  = sw_repair_i;
@@ -320,14 +330,15 @@ module ol_repair
     end
 
     // A repair window ends with its close, and a collar reset refuses what is still waiting. A
-    // claim in the cycle the request was taken also refuses it, before any window can start,
-    // because the scheduler claims nothing while the request waits.
+    // claim in the cycle the request was taken, or a power commit that leaves the memory over
+    // the budget while the request waits, also refuses it before any window can start.
     if (sw_pend_q && sw_svc_q) begin
       if (svc_done_i) begin
         sw_pend_d = 1'b0;
         sw_result_d = svc_taken_q ? REP_ST_DONE : REP_ST_REFUSED;
         repair_event_d = svc_event_q;
-      end else if (!loaded_i[sw_req_q.mem] || mem_offline_i[sw_req_q.mem]) begin
+      end else if (!loaded_i[sw_req_q.mem] || mem_offline_i[sw_req_q.mem] ||
+                   (over_budget_i[sw_req_q.mem] && !svc_active_i)) begin
         sw_pend_d = 1'b0;
         sw_result_d = REP_ST_REFUSED;
       end
@@ -376,7 +387,9 @@ module ol_repair
           row_svc_d = row_svc_i;
           sw_bits_d = row_entry_bits;
           sw_field_d = row_entry_field;
-          state_d = ST_CAPTURE;
+          // A row that takes no spare is answered without a chain operation, so a walk over a
+          // memory whose fails cannot be repaired keeps its time.
+          state_d = row_choice == ROW_TAKEN ? ST_CAPTURE : ST_FINISH;
         end else if (sw_pend_q && !sw_svc_q && !mem_busy_i[sw_req_q.mem]) begin
           if (!sw_ready) begin
             sw_pend_d   = 1'b0;
@@ -615,6 +628,7 @@ module ol_repair
   `OL_ASSERT(a_row_held, row_req_i.valid && !row_done_o && loaded_i[row_req_i.mem] |=>
              row_req_i.valid && $stable(row_req_i), clk_i, rst_ni)
   `OL_ASSERT(a_row_loaded, row_req_i.valid |-> image_valid_q, clk_i, rst_ni)
+  `OL_ASSERT(a_boot_after_row, $rose(boot_busy_o) |-> $past(state_q) == ST_IDLE, clk_i, rst_ni)
   `OL_ASSERT(a_boot_done_pulse, boot_done_o |=> !boot_done_o, clk_i, rst_ni)
   `OL_ASSERT(a_request_when_free, sw_repair_i.valid |-> !sw_pend_q, clk_i, rst_ni)
 
