@@ -28,6 +28,7 @@ bit moved[MAX_MEMS][];
 longint model_reads[MAX_MEMS];
 longint test_op_addrs[MAX_MEMS][$];
 bit test_op_write[MAX_MEMS][$];
+longint unsigned test_op_data[MAX_MEMS][$];
 bit rule_hold[MAX_MEMS];
 bit rule_stop[MAX_MEMS];
 bit soft_enable;
@@ -107,6 +108,7 @@ task automatic model_watch(int m);
       infield_test_cycles[m].push_back(cycle_now() - 1);
       test_op_addrs[m].push_back(prev_mem_addr);
       test_op_write[m].push_back(prev_wen);
+      test_op_data[m].push_back(prev_din & width_mask(mem_width(m)));
       // With the solid background an element writes all zeros or all ones, so any other data is
       // a restore
       if (prev_wen && (prev_din & width_mask(mem_width(m))) != 0 &&
@@ -289,6 +291,7 @@ task automatic start_soft_walk();
   for (int k = 0; k < NUM_MEMS; k++) begin
     test_op_addrs[k].delete();
     test_op_write[k].delete();
+    test_op_data[k].delete();
   end
   start_infield();
 endtask
@@ -525,9 +528,10 @@ function automatic int ops_in_row(int m, int row, int from);
   return count;
 endfunction
 
-task automatic sw_repair_free(int m, int row, output int entry);
+// The model applies the request at once, and words it moves may read their old value until the
+// hardware has moved them
+task automatic sw_repair_request(int m, int row, output int entry);
   longint unsigned previous[];
-  bit [31:0] status;
   drain_traffic(m);
   snapshot(m, previous);
   model_repair(m);
@@ -536,6 +540,15 @@ task automatic sw_repair_free(int m, int row, output int entry);
   begin_moves(m, previous);
   sw_repair(m, SWREP_ROW_ANY, 1'b1, row);
   rule_hold[m] = 1'b0;
+endtask
+
+task automatic sw_repair_free(int m, int row, output int entry);
+  sw_repair_request(m, row, entry);
+  wait_swrep_done(m, row, entry);
+endtask
+
+task automatic wait_swrep_done(int m, int row, int entry);
+  bit [31:0] status;
   wait_swrep_settled();
   reg_read(ra("STATUS"), status);
   tb_check(((status >> STATUS_SWREP_SHIFT) & 3) == (entry < 0 ? SWREP_REFUSED : SWREP_DONE),
@@ -549,6 +562,29 @@ task automatic sw_repair_free(int m, int row, output int entry);
                        irq_status[2], entry));
   end
 endtask
+
+task automatic expect_swrep_status(int code, string what);
+  reg_expect(ra("STATUS"), code << STATUS_SWREP_SHIFT, 3 << STATUS_SWREP_SHIFT, what);
+endtask
+
+task automatic expect_repair_irq(bit value, string what);
+  bit [31:0] irq_status;
+  reg_read(ra("IRQ_STATUS"), irq_status);
+  tb_check(irq_status[2] == value && tb_cb.irq_repair === value,
+           $sformatf("%s: repair interrupt %0d, expected %0d", what, irq_status[2], value));
+endtask
+
+// Restore writes of a row from operation index on. With the solid background an element writes
+// all zeros or all ones, so a write of other data is a restore.
+function automatic int restores_in_row(int m, int row, int from);
+  int count;
+  count = 0;
+  for (int i = from; i < test_op_addrs[m].size(); i++)
+    if (test_op_write[m][i] && (test_op_addrs[m][i] >> mem_col_bits(m)) == row &&
+        test_op_data[m][i] != 0 && test_op_data[m][i] != width_mask(mem_width(m)))
+      count++;
+  return count;
+endfunction
 
 task automatic test_sw_repair_in_service();
   int m;
@@ -672,11 +708,11 @@ task automatic wait_ops(int m, int count);
   while (infield_test_cycles[m].size() < count) @(tb_cb);
 endtask
 
-task automatic wait_update(int m, longint limit, output longint rose);
+task automatic wait_update(int m, longint limit, output longint rose, input int entry = 0);
   rose = -1;
   while (cycle_now() < limit) begin
     @(tb_cb);
-    if (func_vifs[m].cb.rep_row_en[0]) begin
+    if (func_vifs[m].cb.rep_row_en[entry]) begin
       rose = cycle_now();
       return;
     end
@@ -685,7 +721,7 @@ endtask
 
 // Cycles from the first window's last operation to the soft update on the repair outputs, on
 // an undisturbed run. The collars then go back to the fuse image through mem_rst_ni.
-task automatic measure_update(int m, output longint span);
+task automatic measure_update(int m, output longint span, input int entry = 0);
   longint ops_done;
   longint rose;
   drain_traffic(m);
@@ -695,7 +731,7 @@ task automatic measure_update(int m, output longint span);
   rule_hold[m] = 1'b0;
   wait_ops(m, first_window_ops(m));
   ops_done = infield_test_cycles[m][first_window_ops(m) - 1];
-  wait_update(m, ops_done + 20_000, rose);
+  wait_update(m, ops_done + 20_000, rose, entry);
   span = rose - ops_done;
   $display("soft update %0d cycles after the first window's last operation", span);
   tb_check(rose >= 0, "no soft update after the first window");
@@ -773,10 +809,10 @@ task automatic test_infield_abort_during_repair();
 endtask
 
 // mem_rst_ni during the repair drops the update and the boot load restores the fuse image
-task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds);
+task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds, int entry = 0);
   longint ops_done;
   longint span;
-  measure_update(m, span);
+  measure_update(m, span, entry);
   repair[m] = fuse;
   model_repair(m);
   for (int round = 0; round < rounds; round++) begin
@@ -1092,6 +1128,7 @@ task automatic test_infield_abort_fifo_full();
   for (int k = 0; k < NUM_MEMS; k++) begin
     test_op_addrs[k].delete();
     test_op_write[k].delete();
+    test_op_data[k].delete();
     infield_test_cycles[k].delete();
   end
   reg_write(ra("CMD"), CMD_RUN_INFIELD | CMD_LOG);
@@ -1149,6 +1186,411 @@ task automatic check_soft_state(int m, int state, string what);
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Software repair limits and the walk's boundary rules
+
+// A free-row request for a row that the live window holds, then an abort in the next window
+task automatic test_infield_sw_repair_staying_row();
+  int m;
+  int row;
+  int entry;
+  int first;
+  int base;
+  int from;
+  int restores;
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0);
+  row = (mem_words(m) >> mem_col_bits(m)) / 2 + $urandom_range(0, 7);
+  first = row << mem_col_bits(m);
+  drain_traffic(m);
+  predict_soft(m);
+  expect_aborted(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+
+  // the first test operation on the row is its save as an entering word
+  while (test_op_addrs[m].size() == 0 || (test_op_addrs[m][$] >> mem_col_bits(m)) != row) begin
+    @(tb_cb);
+    if (irq_done_rise >= 0) break;
+  end
+  base = (first & ~(WINDOW_SLIDE - 1)) - WINDOW_SLIDE;
+  from = test_op_addrs[m].size();
+  sw_repair_request(m, row, entry);
+  tb_check(entry == 0, "model does not take entry 0");
+
+  // abort once the next window saves its entering words
+  while (test_op_addrs[m][$] < base + WINDOW_WORDS + WINDOW_SLIDE) @(tb_cb);
+  reg_write(ra("CMD"), CMD_ABORT);
+  wait_done(4000);
+  wait_swrep_done(m, row, entry);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  restores = restores_in_row(m, row, from);
+  $display("row 0x%0h: %0d restore writes after the request", row, restores);
+  tb_check(restores >= 1 && restores <= (1 << mem_col_bits(m)),
+           $sformatf("%0d restore writes of row 0x%0h after the request, so a second repair window",
+                     restores, row));
+  check_repair_outputs(m, "after the aborted walk");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, row);
+  finish_soft_test(m);
+endtask
+
+// A request for a row of the window that has just slid past it runs as a row outside the window
+task automatic test_infield_sw_repair_after_boundary();
+  int m;
+  int row;
+  int entry;
+  int from;
+  int restores;
+  m = 0;
+  soft_bring_up(m, "", 1'b0);
+  row = 12'h010;
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+
+  // the slide of the window at 0x40 has restored the row once the next window saves 0x48
+  while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h048) @(tb_cb);
+  from = test_op_addrs[m].size();
+  sw_repair_request(m, row, entry);
+  tb_check(entry == 0, "model does not take entry 0");
+  wait_swrep_done(m, row, entry);
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  restores = restores_in_row(m, row, from);
+  $display("row 0x%0h: %0d restore writes after the request", row, restores);
+  tb_check(restores >= 1, "no repair window for a row that had left the window");
+  check_repair_outputs(m, "after the walk");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, row);
+  finish_soft_test(m);
+endtask
+
+// Rows at or above the memory's row count are refused in and out of service
+task automatic test_sw_repair_row_range();
+  int m;
+  int rows;
+  int beyond[2];
+  m = small_mem();
+  rows = mem_words(m) >> mem_col_bits(m);
+  beyond[0] = rows;
+  beyond[1] = $urandom_range(rows, 12'hFFF);
+  bring_up();
+  isolate(m);
+  commit_idle();
+  foreach (traffic[m].hot_words[i]) traffic[m].hot_words[i] = i % (1 << mem_col_bits(m));
+  traffic_except(0, 0.4);
+  wait_cycles(100);
+  foreach (beyond[i]) begin
+    longint accesses;
+    accesses = monitors[m].test_accesses;
+    clear_irq();
+    sw_repair(m, SWREP_ROW_ANY, 1'b1, beyond[i]);
+    wait_swrep_settled();
+    expect_swrep_status(SWREP_REFUSED, $sformatf("free-row repair of row 0x%0h", beyond[i]));
+    expect_repair_irq(1'b0, "row beyond the memory");
+    tb_check(monitors[m].test_accesses == accesses, "a refused request reached the macro");
+    check_repair_outputs(m, "after a row beyond the memory");
+    check_repair_words(m);
+  end
+
+  // a dirty memory refuses the named entries too
+  set_traffic(m, 0.0);
+  run_prod(1);
+  sw_repair(m, SWREP_ROW0, 1'b1, beyond[1]);
+  wait_swrep_settled();
+  expect_swrep_status(SWREP_REFUSED, "entry 0 of a dirty memory beyond its rows");
+  check_repair_outputs(m, "after a refused repair of a dirty memory");
+  check_repair_words(m);
+  release_mems(1 << m);
+  set_traffic(m, 0.4);
+  wait_cycles(500);
+  stop_traffic();
+  check_traffic_seen(all_mems_mask());
+endtask
+
+// A memory heavier than the budget gets no repair window
+task automatic test_sw_repair_over_budget();
+  int m;
+  int entry;
+  int ops_before;
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0);
+  set_mem_cfg(m, 8, 1);
+  set_budget(4);
+  commit_idle();
+  ops_before = test_op_addrs[m].size();
+  sw_repair(m, SWREP_ROW_ANY, 1'b1, $urandom_range((mem_words(m) >> mem_col_bits(m)) - 1));
+  wait_swrep_settled();
+  expect_swrep_status(SWREP_REFUSED, "free-row repair over the budget");
+  tb_check(test_op_addrs[m].size() == ops_before, "a repair window ran over the budget");
+  check_repair_outputs(m, "after a repair over the budget");
+  check_repair_words(m);
+
+  // within the budget the same request runs
+  set_budget(8);
+  commit_idle();
+  sw_repair_free(m, 12'h003, entry);
+  wait_cycles(20);
+  end_moves(m);
+  tb_check(entry == 0, "model does not take entry 0");
+  check_repair_outputs(m, "after a repair within the budget");
+  check_repair_words(m);
+  wait_cycles(300);
+  finish_soft_test(m);
+endtask
+
+// RELEASE of a memory whose software repair is busy is refused
+task automatic test_sw_repair_release_busy();
+  int m;
+  int addr;
+  bit err;
+  longint unsigned rdata;
+  longint unsigned data;
+  m = small_mem();
+  set_fuse_record(m, '{row0_en: 1'b1, row0: 12'h010, row1_en: 1'b0, row1: 0, io_en: 1'b0,
+                       io: 0});
+  bring_up();
+  isolate(m);
+  commit_idle();
+  traffic_except(1 << m, 0.3);
+  run_prod(1);
+
+  sw_repair(m, SWREP_ROW0, 1'b0, 12'h010);
+  reg_write(ra("RELEASE"), 1 << m, 1'b1);
+  wait_swrep_settled();
+  expect_swrep_status(SWREP_DONE, "clear of entry 0 of a dirty memory");
+  repair[m].row0_en = 1'b0;
+  model_repair(m);
+  check_repair_outputs(m, "after the clear");
+  check_repair_words(m);
+  check_soft_state(m, STATE_DIRTY, "after a RELEASE during the repair");
+
+  // the row now reads the array, so software writes it again
+  release_mems(1 << m);
+  addr = 12'h010 << mem_col_bits(m);
+  data = random_word(mem_width(m));
+  traffic[m].access(1'b1, addr, data, width_mask(mem_width(m)), err, rdata);
+  tb_check(!err, "write after RELEASE refused");
+  traffic[m].access(1'b0, addr, 0, 0, err, rdata);
+  tb_check(!err && rdata == data, $sformatf("read of 0x%0h gave 0x%0h, wrote 0x%0h", addr, rdata,
+                                            data));
+  stop_traffic();
+endtask
+
+// The walk passes over a dirty member and leaves its verdict at none
+task automatic test_infield_dirty_member();
+  int m;
+  int other;
+  longint accesses;
+  m = small_mem();
+  other = (NUM_MEMS > 1) ? mid_mem() : -1;
+  bring_up();
+  if (other >= 0) start_model_watch(other);
+  isolate(m);
+  commit_idle();
+  traffic_except(1 << m, 0.3);
+  run_prod(1);
+  set_traffic(m, 0.3);
+  if (other >= 0) begin
+    set_mem_cfg(other, 1, 1);
+    set_traffic(other, 0.0);
+    start_rule_traffic(other, 0.5);
+  end
+  set_infield_group(1);
+
+  accesses = monitors[m].test_accesses;
+  predict_infield();
+  expect_verdict[m] = VERDICT_NONE;
+  expect_result[m] = '{default: 0};
+  in_run[m] = 1'b0;
+  clear_irq();
+  start_soft_walk();
+  wait_done(run_budget_cycles);
+  check_run(0);
+  tb_check(monitors[m].test_accesses == accesses, "the walk reached the dirty memory");
+  check_soft_state(m, STATE_DIRTY, "dirty member after the walk");
+  if (other >= 0)
+    tb_check(expect_verdict[other] == VERDICT_PASS, "model fails the other member");
+  release_mems(1 << m);
+  wait_cycles(300);
+  if (other >= 0) finish_soft_test(other);
+  else stop_traffic();
+endtask
+
+// A commit of the algorithm group waits for the window's repair and rerun
+task automatic test_infield_rerun_ucode_write();
+  int m;
+  int words[$];
+  m = 0;
+  soft_bring_up(m, "soft_first_window", 1'b1);
+  for (int e = 0; e < 6; e++) words.push_back(MARCH_CM_WORDS[e]);
+  load_program(0, words);
+  load_program(1, words);
+  set_alg(ALG_RAM0, 0, 0);
+  commit_idle();
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  set_alg(ALG_RAM1, 0, 0);
+  reg_write(ra("CMD"), CMD_COMMIT);
+
+  // bank 0 stays the active one through the repair and the rerun
+  wait_ops(m, first_window_ops(m));
+  wait_cycles(10);
+  write_ucode(0, 0, MARCH_CM_WORDS[0], 1'b1);
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  check_soft_view(m, "after the walk");
+  tb_check(expect_soft[m] == MEMST_SOFT_REPAIRED, "model does not repair the first window");
+  expect_ops(m, expect_reruns[m] * window_program_ops(ALG_ROM), "walk with an algorithm commit");
+  active_cfg = shadow_cfg;
+  finish_soft_test(m);
+endtask
+
+// A window keeps the SOFT_REPAIR value of its open, whatever a commit says during it
+task automatic test_infield_soft_repair_commit();
+  int m;
+  m = 0;
+  soft_bring_up(m, "soft_first_window", 1'b1);
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+  wait_ops(m, $urandom_range(WINDOW_WORDS + 1, first_window_ops(m) - 20));
+  set_soft_repair(1'b0);
+  reg_write(ra("CMD"), CMD_COMMIT);
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  check_soft_view(m, "after a commit that clears SOFT_REPAIR");
+  tb_check(expect_soft[m] == MEMST_SOFT_REPAIRED, "model does not repair the first window");
+  finish_soft_test(m);
+endtask
+
+// rst_ni at points of a repair window: the request ends without an outcome, the update is whole
+// or absent, and the image shows which after its refresh
+task automatic test_sw_repair_rst_ctrl();
+  int m;
+  int step;
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0);
+
+  // the offsets spread over the chain rotation and the window around it
+  step = (NUM_MEMS * 31 + 60) / 3;
+  for (int round = 0; round < 6; round++) begin
+    int row;
+    bit [31:0] word0;
+    bit [31:0] status;
+    int polls;
+    tb_repair_t found;
+    if (repair[m].row0_en && repair[m].row1_en) break;
+    row = $urandom_range((mem_words(m) >> mem_col_bits(m)) - 1);
+    if ((repair[m].row0_en && repair[m].row0 == row) ||
+        (repair[m].row1_en && repair[m].row1 == row))
+      continue;
+    sw_repair(m, SWREP_ROW_ANY, 1'b1, row);
+    wait_cycles(round * step);
+    pulse_rst($urandom_range(1, 3));
+    wait_cycles(RESYNC_CYCLES);
+    reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+    reg_read(ra("STATUS"), status);
+    tb_check(((status >> STATUS_SWREP_SHIFT) & 3) == SWREP_IDLE,
+             $sformatf("software repair status %0d after rst_ni",
+                       (status >> STATUS_SWREP_SHIFT) & 3));
+
+    // the outputs say whether the update was applied, and the image must agree
+    @(tb_cb);
+    found.row0_en = func_vifs[m].cb.rep_row_en[0];
+    found.row0 = func_vifs[m].cb.rep_row0;
+    found.row1_en = func_vifs[m].cb.rep_row_en[1];
+    found.row1 = func_vifs[m].cb.rep_row1;
+    found.io_en = repair[m].io_en;
+    found.io = repair[m].io;
+    if (!found.row0_en) found.row0 = 0;
+    if (!found.row1_en) found.row1 = 0;
+    tb_check(found == repair[m] ||
+             (found.row0_en == 1'b1 && found.row0 == row && !repair[m].row0_en) ||
+             (found.row1_en == 1'b1 && found.row1 == row && repair[m].row0_en &&
+              !repair[m].row1_en), $sformatf("repair outputs %p after rst_ni, before %p", found,
+                                             repair[m]));
+    $display("round %0d: rst_ni %0d cycles after the request, row 0x%0h %s", round, round * step,
+             row, (found == repair[m]) ? "not written" : "written");
+    repair[m] = found;
+    model_repair(m);
+    select_mem(m);
+    polls = 0;
+    do begin
+      reg_read(ra("REPAIR_W0"), word0);
+      polls++;
+    end while (word0 != fuse_w0(found) && polls < 1000);
+    check_repair_words(m);
+    wait_cycles(200);
+  end
+  finish_soft_test(m);
+endtask
+
+// mem_rst_ni during a soft repair into entry 1, with entry 0 loaded from the fuses
+task automatic test_infield_memrst_row_repair();
+  tb_repair_t fuse;
+  fuse = '{row0_en: 1'b1, row0: 12'h1C4, row1_en: 1'b0, row1: 0, io_en: 1'b0, io: 0};
+  set_fuse_record(0, fuse);
+  soft_bring_up(0, "soft_first_window", 1'b1);
+  check_repair_words(0);
+  soft_reset_rounds(0, fuse, 4, 1);
+  finish_soft_test(0);
+endtask
+
+// One stuck cell in every fourth row, as many as a fault list takes: both spares go in the first
+// rows and every later failing window finds no free entry
+task automatic test_infield_soft_repair_column_time();
+  string scratch;
+  string path;
+  int file;
+  soft_bring_up(0, "", 1'b1);
+  if (!$value$plusargs("scratch=%s", scratch)) scratch = "build";
+  path = $sformatf("%s/soft_column_m%0d_s%0d.faults", scratch, NUM_MEMS, test_seed);
+  file = $fopen(path, "w");
+  if (file == 0) begin
+    tb_fail($sformatf("cannot write the fault list %s", path));
+    return;
+  end
+  $fdisplay(file, "# bit 9 of column 1 stuck at 1 in every fourth row, written by the test");
+  for (int row = 0; row < (mem_words(0) >> mem_col_bits(0)); row += 4)
+    $fdisplay(file, "0 sa1 0x%0h.9", (row << mem_col_bits(0)) | 1);
+  $fclose(file);
+  load_faults(path);
+  mark_fault_words(0);
+  traffic[0].max_wait = 0;
+  run_soft(0);
+  $display("MEASURED infield_soft_column_cycles=%0d max_wait=%0d", last_run_cycles,
+           traffic[0].max_wait);
+  tb_check(expect_soft[0] == (MEMST_SOFT_REPAIRED | MEMST_SOFT_EXHAUSTED) &&
+           olm_soft_count(0) == 2, "model differs for the stuck rows");
+  tb_check(last_run_cycles >= 0 && last_run_cycles <= 220_000,
+           $sformatf("in-field March C- with 256 stuck rows took %0d cycles, target 220000",
+                     last_run_cycles));
+  tb_check(traffic[0].max_wait <= 4,
+           $sformatf("a functional request waited %0d cycles", traffic[0].max_wait));
+  expect_ops(0, expect_reruns[0] * window_program_ops(ALG_ROM), "walk over the stuck rows");
+  finish_soft_test(0);
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_repair_test(string name);
   case (name)
     "infield_soft_repair", "infield_soft_repair_exhausted", "infield_soft_repair_spare_fail",
@@ -1157,7 +1599,11 @@ function automatic bit is_repair_test(string name);
     "sw_repair_in_service", "sw_repair_live_window", "infield_rst_during_save",
     "infield_mem_rst_mid_window", "infield_busy_abort", "infield_restore_collision",
     "infield_rowfast_commit", "infield_abort_fifo_full", "infield_retention_select",
-    "infield_cm_time_soft", "infield_cm_time_soft_repair", "infield_soft_repair_in_spare":
+    "infield_cm_time_soft", "infield_cm_time_soft_repair", "infield_soft_repair_in_spare",
+    "infield_sw_repair_staying_row", "infield_sw_repair_after_boundary", "sw_repair_row_range",
+    "sw_repair_over_budget", "sw_repair_release_busy", "infield_dirty_member",
+    "infield_rerun_ucode_write", "infield_soft_repair_commit", "sw_repair_rst_ctrl",
+    "infield_memrst_row_repair", "infield_soft_repair_column_time":
       return 1'b1;
     default: return 1'b0;
   endcase
@@ -1185,6 +1631,17 @@ task automatic run_repair_test(string name);
     "infield_cm_time_soft": test_infield_cm_time_soft(1'b0);
     "infield_cm_time_soft_repair": test_infield_cm_time_soft(1'b1);
     "infield_soft_repair_in_spare": test_infield_soft_repair_in_spare();
+    "infield_sw_repair_staying_row": test_infield_sw_repair_staying_row();
+    "infield_sw_repair_after_boundary": test_infield_sw_repair_after_boundary();
+    "sw_repair_row_range": test_sw_repair_row_range();
+    "sw_repair_over_budget": test_sw_repair_over_budget();
+    "sw_repair_release_busy": test_sw_repair_release_busy();
+    "infield_dirty_member": test_infield_dirty_member();
+    "infield_rerun_ucode_write": test_infield_rerun_ucode_write();
+    "infield_soft_repair_commit": test_infield_soft_repair_commit();
+    "sw_repair_rst_ctrl": test_sw_repair_rst_ctrl();
+    "infield_memrst_row_repair": test_infield_memrst_row_repair();
+    "infield_soft_repair_column_time": test_infield_soft_repair_column_time();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
