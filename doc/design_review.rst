@@ -187,7 +187,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - ``RELEASE`` naming the memory of a busy software repair is refused with ``pslverr_o``
        (``ol_apb``). The specification says that a change to a dirty memory moves no data, so
        software rewrites the remapped rows once ``STATUS`` shows done.
-     - planned ``sw_repair_release_busy``
+     - ``sw_repair_release_busy``
    * - R3-2
      - The specification picks the software repair case by the activity when the request
        arrives. A request for row 0x10 (two column bits) arrives just after the boundary of the
@@ -198,7 +198,8 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - The specification now picks the case at the window boundary that serves the request, as
        ``ol_online`` already did. A request that arrives after the walk's last boundary runs
        once the walk has ended.
-     - planned ``infield_sw_repair_after_boundary``
+     - ``infield_sw_repair_after_boundary``, without the request after the walk's last
+       boundary
    * - R3-3
      - ``SW_REPAIR`` asks for row 0x100 of a memory with 64 rows. The row open's index lies
        above the word count, so the collar may drop it, while the macro compares only its own
@@ -207,7 +208,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - medium
      - ``ol_repair`` refuses a request that enables a row entry with a row at or above the
        memory's row count, without the repair interrupt, in and out of service.
-     - planned ``sw_repair_row_range``
+     - ``sw_repair_row_range``
    * - R3-4
      - A request for row 0x11 is served at the boundary of the window at 0x40 and takes entry 0,
        but the row stays redirected until the slide to 0x48. At the boundary of 0x44 the request
@@ -219,7 +220,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
        restoring slide or close, serves no request while it is set, and ``ol_repair`` ends the
        request with the update's result. The specification now says that such a request is
        served once and is done by that slide or close, also under an abort.
-     - planned ``infield_sw_repair_staying_row``
+     - ``sw_repair_live_window``, and ``infield_sw_repair_staying_row`` with the abort
    * - R3-5
      - A window runs from microcode bank 0 while an ``ALG`` commit to bank 1 is pending. The
        window fails and the commit applies at its fence wait, so bank 0 is writable again during
@@ -229,7 +230,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - The walk moves the algorithm and window groups at the boundary only once the window's
        repair and rerun are done, so the rerun's bank is still the active one and writes to it
        are refused.
-     - planned ``infield_rerun_ucode_write``
+     - ``infield_rerun_ucode_write``
    * - R3-6
      - Memory 3 has weight 8 and the budget is 4. A software repair of memory 3 in service runs a
        repair window at once, so a memory whose weight alone exceeds the budget has save and
@@ -238,7 +239,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - A repair window counts the memory's weight. A request for a memory whose weight alone
        exceeds the active budget is refused when written, or while it waits for its window, and
        with no run active a power commit waits for the end of a repair window.
-     - planned ``sw_repair_over_budget``
+     - ``sw_repair_over_budget``
    * - R3-7
      - An in-field run reaches memory 5, left dirty by a production run, since nothing says the
        walk skips it. A software repair of the dirty memory has no batch to wait for and remaps
@@ -249,7 +250,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - The walk passes over a member that is not in service and leaves its verdict at none
        (``ol_online`` ``in_service_i``), so no window is ever open on a claimed or dirty
        collar.
-     - planned ``infield_dirty_member``
+     - ``infield_dirty_member``
    * - R3-8
      - Memory 0 has a bit stuck in every word and soft repair is on. The first window takes both
        spares, and every later window has two failing rows with no free entry. ``ol_repair``
@@ -259,7 +260,8 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` are answered from the image within two cycles and
        without a chain operation. The target stays unconditional, since a memory takes at most
        two spares and so at most two rotations and reruns.
-     - planned ``infield_soft_repair_column_time``
+     - ``infield_soft_repair_column_time``, with a stuck cell in every fourth row because a
+       fault list holds at most 256 faults a memory
    * - R3-9
      - ``SOFT_REPAIR`` is set, and a commit that clears it arrives during a window that then
        fails. The walk applies the commit at the fence wait and repairs nothing, but the
@@ -267,7 +269,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - low
      - The window keeps the ``SOFT_REPAIR`` value that was active at its open or slide, as its
        rerun keeps the window's algorithm, and the specification says so.
-     - planned ``infield_soft_repair_commit``
+     - ``infield_soft_repair_commit``
    * - R3-10
      - ``rst_ni`` pulses while a software repair is busy. The specification gives neither the
        request's outcome in ``STATUS`` nor whether the entry was written, which depends on the
@@ -276,7 +278,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - The specification states that ``rst_ni`` drops a busy request without an outcome, that
        the update is applied whole or not at all, and that ``REPAIR_W0`` and ``REPAIR_W1`` show
        after the image refresh whether the entry was written.
-     - planned ``sw_repair_rst_ctrl``
+     - ``sw_repair_rst_ctrl``
    * - R3-11
      - ``mem_rst_ni`` arrives after ``ol_repair`` has decided a row repair from an image with
        entry 0 enabled. The reset segments return zero bits, so ``a_image_tracks_chain`` fires
@@ -285,7 +287,7 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - No change was needed: the assertion already compares only while the target's
        repair-loaded flag is set and no cancel has been latched, and the flag falls with the
        isolation, before the collars' segments are reset.
-     - planned ``infield_memrst_row_repair``
+     - ``infield_memrst_row_repair``
    * - R3-12
      - A test cannot check the codes of ``STATUS[13:12]``, the states offline and repairing in
        ``MEM_STATUS``, or ``SW_REPAIR`` target 3 with enable clear. A failing fuse-repaired row
@@ -293,5 +295,6 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - low
      - The specification gives every code and state with the event that sets it, and the
        interrupt table lists a fail in a row that an enabled entry already names.
-     - planned register checks in ``sw_repair_in_service_refused`` and
-       ``infield_soft_repair_spare_fail``
+     - ``infield_soft_repair_in_spare`` (repair interrupt of a fail in a spare row), and the
+       done and refused codes in the software repair tests. The offline and repairing states and
+       target 3 with enable clear are not checked.

@@ -1411,6 +1411,73 @@ fixed.
        infield_cm_soft_cycles=N max_wait=W repaired_rows=R``.
      - passing (fault-free 191,258 at 1 and 191,726 at 16, one row 192,455 and 192,535, longest
        wait 1)
+   * - ``infield_soft_repair_column_time``
+     - 1, 16
+     - Bit 9 of column 1 stuck in every fourth row of memory 0 (256 faults, written by the test),
+       soft repair on, 50% load. Both spares go in the first windows, every later failing
+       window finds no free entry, and the walk stays within 220,000 cycles and a wait of four.
+       Prints ``MEASURED infield_soft_column_cycles=N max_wait=W``.
+     - passing (193,262 cycles at 1, 194,394 at 16, longest wait 1)
+   * - ``infield_sw_repair_staying_row``
+     - 1, 16
+     - A free-row request issued when the walk saves the row as entering words, then an abort
+       once the next window saves. The request is done with entry 0, the row is restored once
+       (no second repair window), and it reads back from the spare.
+     - passing
+   * - ``infield_sw_repair_after_boundary``
+     - 1, 16
+     - A request for row 0x010 of memory 0 just after the slide from the window at 0x040 has
+       restored it. It runs as a row outside the window, with one repair window, and every read
+       of 0x040 to 0x043 matches the model.
+     - passing
+   * - ``infield_dirty_member``
+     - 1, 16
+     - A production run leaves memory 1 dirty (0 in the one-memory build), and an in-field run
+       covers its group (with memory 3 in the sixteen-memory build). The walk passes over the
+       dirty member with no test operation and the verdict none, and tests memory 3 as the
+       model predicts.
+     - passing
+   * - ``sw_repair_release_busy``
+     - 1, 16
+     - A dirty memory with a fuse repair of row 0x010 in entry 0. ``SW_REPAIR`` clears the entry
+       and the ``RELEASE`` right after it is refused with ``pslverr_o``. Once done, the outputs
+       and ``REPAIR_W0``/``W1`` show no row, the memory is still dirty, and after ``RELEASE`` a
+       rewritten word of the row reads back.
+     - passing
+   * - ``sw_repair_over_budget``
+     - 1, 16
+     - A free-row request for a memory of weight 8 under a budget of 4 is refused with no test
+       operation. With a budget of 8 the same kind of request runs its repair window.
+     - passing
+   * - ``sw_repair_row_range``
+     - 1, 16
+     - Free-row requests for the first row beyond the memory and a random one above it are
+       refused without the repair interrupt and without a test operation. Entry 0 of a dirty
+       memory beyond its rows is refused too. Outputs, ``REPAIR_W0``/``W1`` and traffic on row 0
+       stay unchanged.
+     - passing
+   * - ``infield_rerun_ucode_write``
+     - 1, 16
+     - ``soft_first_window`` from microcode bank 0, with an ``ALG`` commit to bank 1 (the same
+       program) during the first window. A write to ``UCODE0[0]`` during the repair is refused,
+       and the rerun passes.
+     - passing
+   * - ``infield_soft_repair_commit``
+     - 1, 16
+     - A commit that clears ``SOFT_REPAIR`` during the failing first window. The window still
+       repairs its row, as ``SOFT_REPAIR`` stood at its open.
+     - passing
+   * - ``sw_repair_rst_ctrl``
+     - 1, 16
+     - ``rst_ni`` at six offsets across a free-row repair window under traffic. The status reads
+       idle after the reset, the repair outputs show the row either written or not, and
+       ``REPAIR_W0``/``W1`` agree after the refresh. Every read matches the model.
+     - passing
+   * - ``infield_memrst_row_repair``
+     - 1, 16
+     - As ``infield_mem_rst_during_repair`` with a fuse repair in entry 0, so the soft repair
+       goes to entry 1 and the reset meets a rotation of a non-empty image.
+     - passing
    * - ``chain_idcode``
      - ``tb_chain``
      - After power-up, the four IDCODEs in one 128-bit scan, each with its own strap, followed by
