@@ -41,6 +41,13 @@ Weaknesses
      - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
        access is not. The in-field tests check those memories with their own monitor, against
        the same scoreboard or against the reference model.
+   * - Functional writes to faulty words are not exercised during in-field repairs
+     - The soft repair and window tests keep random writes off every word that holds a fault or
+       may be moved by a repair while a run is active, so that the reference model's values stay
+       exact. Reads of those words are checked, and writes to them happen only between runs.
+       Reads of words on retention cells are not compared in ``infield_retention_select``,
+       because the macro model lets them decay with time and the reference model only at a
+       pause.
    * - Full Verilator build of the testbench
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
