@@ -613,9 +613,10 @@ A record whose parity does not match, or whose zero field is not zero, is bad: t
 no repair and its bit in ``FUSE_ERR`` is set. An all-zero record is a valid record without
 repair. ``REPAIR_W0`` and ``REPAIR_W1`` show the selected memory's repair register in this
 format, ready for fuse programming. The controller keeps an image of every collar's register,
-which each chain operation refreshes. After a controller reset the image is empty until the
-controller has captured the chain, which it does during resynchronization, before any run or
-software repair starts. When a boot run is due at that point, its own rotation refreshes the
+which each chain operation refreshes. After a controller reset the image is empty, and it fills
+while the controller captures and rotates the chain during resynchronization, so a read in those
+few hundred cycles can show part of a record. The capture ends before any run or software repair
+starts. When a boot run is due at that point, its own rotation refreshes the
 image. From then on the two registers always show what the collar holds. A memory whose repair
 is not loaded (from ``mem_rst_ni`` until its boot load) holds no repair and reads zero in both.
 
