@@ -19,7 +19,11 @@ levels. When ``rst_ni`` falls alone, ``ctrl_iso`` is raised first, through a syn
 the controller reset asserts one cycle after it. The same holds for ``mem_rst_ni`` alone with
 ``mem_iso``. Both internal resets are released synchronously, and the isolation drops one cycle
 after the release. When both inputs are low together the internal resets assert at once, because
-the clock may not run at power-up. A reset input that falls is held in a flop with an
+the clock may not run at power-up. The sequencers take that power-up reset from ``ol_rst_sync``,
+a two-flop reset synchronizer that asserts with the OR of the inputs and releases at the second
+edge after it, so every internal reset and isolation level is a flop output released on a clock
+edge. The OR itself reaches only the flops of ``ol_rst_sync`` and of the request synchronizer.
+A reset input that falls is held in a flop with an
 asynchronous set until its side is isolated, so a pulse shorter than a clock period still runs
 the whole sequence. ``ol_rst_ctrl`` also gives a busy level per side, high from the input's fall
 to the release of the internal reset. The top gates ``pready_o`` with the controller's busy level

@@ -51,8 +51,6 @@ Weaknesses
    * - The BIRA target's fail-map distribution never fills the table
      - At most six single-bit fails plus two rows of a failing I/O reach the table, so the 99.5%
        figure says nothing of the table near full. The directed overflow tests cover that case.
-   * - The power-up reset is the OR of the two reset inputs
-     - It can glitch when both inputs change together, and synthesis flags the reset gating.
    * - The multi-bit TCK-to-core crossing relies on its handshake
      - The timing constraints give the crossing's data no maximum-delay bound, because the clock
        groups are asynchronous.

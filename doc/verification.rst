@@ -693,7 +693,8 @@ and the invariant must follow it.
        side of the stages, and none during resync. No window command is sent.
    * - ``ol_rst_ctrl``
      - both reset inputs change at any time, and the clock is free
-     - Both inputs low at the start.
+     - Both inputs low at the start. No input changes in the solver step of a rising clock
+       edge, as setup and hold would have it.
 
 The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
 a last bit still run to element 15.
@@ -780,9 +781,10 @@ by side and took under a minute.
      -
      - Hold and pause timing
    * - Every expectation is taken by exactly one beat in order, one compare comes per read
-       beat with the fields and expected word of its own op, and the signature folds the raw
-       reads in order (``a_queue_count``, ``a_compare_count``, ``a_idle``,
-       ``a_tracked_compare``, ``a_misr*``)
+       beat with the fields and expected word of its own op (retention mark included), a fence
+       beat pulses ``fence_o`` once, and the signature folds the raw reads in order
+       (``a_queue_count``, ``a_compare_count``, ``a_idle``, ``a_tracked_compare``, ``a_fence``,
+       ``a_misr*``)
      - ``ol_resp``
      - prove (k-induction, depth 4)
      - pass
@@ -811,7 +813,17 @@ by side and took under a minute.
      - prove (PDR, asynchronous inputs)
      - pass
      - 1 s
-     - The latencies in edges. Metastability.
+     - Metastability, and pulses shorter than a flop can take, which a model without delays
+       cannot show.
+   * - Both inputs low, also between two edges, find both internal resets asserted and both
+       sides isolated at the next edge (``a_powerup_at_once``). Each internal reset is released
+       at the third edge after its input rises and never earlier, power-up included
+       (``a_*_release_not_early``, ``a_*_release_due``)
+     - ``ol_rst_ctrl``
+     - prove (PDR, asynchronous inputs)
+     - pass
+     - 1 s
+     - The assertion at the fourth edge.
    * - Every cover statement of a checker is reached (``*_cover.sby``)
      - all six
      - cover (depth 20 to 30)
@@ -881,6 +893,10 @@ counterexample.
      - ``a_*_iso_first``
    * - ``ol_rst_ctrl`` drops isolation together with the release
      - ``a_*_release_first``
+   * - ``ol_rst_ctrl`` takes its request from the first synchronizer flop
+     - ``a_ctrl_release_not_early``
+   * - ``ol_rst_ctrl`` holds a side in reset one edge longer while the other side enters reset
+     - ``a_ctrl_release_due``
 
 Test plan
 ---------

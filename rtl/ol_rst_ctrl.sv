@@ -3,7 +3,8 @@
 // asserts its internal reset one cycle later, so a flop across the boundary never sees an
 // asynchronous reset edge. The release is synchronous and the isolation drops one cycle after it.
 // With both inputs low together (power-up) everything asserts at once, because the clock may not
-// run yet. The busy outputs cover the whole sequence from the input's fall, for the port readies.
+// run yet, and the sequencers take that reset through a reset synchronizer so that every internal
+// reset comes from a flop. The busy outputs cover the whole sequence from the input's fall.
 
 `include "ol_assert.svh"
 
@@ -24,9 +25,19 @@ module ol_rst_ctrl (
   localparam int unsigned SIDES = 2;
 
   // Power-up: both inputs low
+  // The OR pulses low when one input rises as the other falls. We let it reach only the flops of
+  // the two synchronizers, because whichever of them take the pulse, the sequence that follows is
+  // one that both inputs low together or a short pulse on one input would also give.
   logic por_n;
+  logic por_sync_n;
 
   assign por_n = rst_ni | mem_rst_ni;
+
+  ol_rst_sync u_por_sync (
+      .clk_i (clk_i),
+      .rst_ni(por_n),
+      .rst_no(por_sync_n)
+  );
 
   // Reset requests
   // A request is held from the input's fall until the side is isolated, so a pulse shorter than
@@ -76,8 +87,8 @@ module ol_rst_ctrl (
   logic [SIDES-1:0] entering_q;
 
   for (genvar side = 0; side < SIDES; side++) begin : g_side
-    always_ff @(posedge clk_i or negedge por_n) begin
-      if (!por_n) begin
+    always_ff @(posedge clk_i or negedge por_sync_n) begin
+      if (!por_sync_n) begin
         iso_q[side] <= 1'b1;
         rst_n_q[side] <= 1'b0;
         entering_q[side] <= 1'b0;
@@ -119,26 +130,32 @@ module ol_rst_ctrl (
   // High at the first clock edge after a power-up reset, which may assert between two edges
   logic powerup_q;
 
-  always_ff @(posedge clk_i or negedge por_n) begin
-    if (!por_n) begin
+  always_ff @(posedge clk_i or negedge por_sync_n) begin
+    if (!por_sync_n) begin
       powerup_q <= 1'b1;
     end else begin
       powerup_q <= 1'b0;
     end
   end
 
-  `OL_ASSERT(a_ctrl_iso_first, $fell(ctrl_rst_no) |-> $past(ctrl_iso_o) || powerup_q, clk_i, por_n)
-  `OL_ASSERT(a_mem_iso_first, $fell(mem_rst_no) |-> $past(mem_iso_o) || powerup_q, clk_i, por_n)
-  `OL_ASSERT(a_ctrl_iso_in_reset, !ctrl_rst_no |-> ctrl_iso_o, clk_i, por_n)
-  `OL_ASSERT(a_mem_iso_in_reset, !mem_rst_no |-> mem_iso_o, clk_i, por_n)
-  `OL_ASSERT(a_ctrl_iso_last, $fell(ctrl_iso_o) |-> ctrl_rst_no && $past(ctrl_rst_no), clk_i, por_n)
-  `OL_ASSERT(a_mem_iso_last, $fell(mem_iso_o) |-> mem_rst_no && $past(mem_rst_no), clk_i, por_n)
-  `OL_ASSERT(a_entering_isolated, (entering_q & ~iso_q) == '0, clk_i, por_n)
-  `OL_ASSERT(a_ctrl_busy_in_reset, !ctrl_rst_no |-> ctrl_busy_o, clk_i, por_n)
-  `OL_ASSERT(a_mem_busy_in_reset, !mem_rst_no |-> mem_busy_o, clk_i, por_n)
-  `OL_COVER(c_ctrl_alone, $fell(ctrl_rst_no) && mem_rst_no, clk_i, por_n)
-  `OL_COVER(c_mem_alone, $fell(mem_rst_no) && ctrl_rst_no, clk_i, por_n)
-  `OL_COVER(c_back_into_reset, $fell(ctrl_rst_no) && $past(ctrl_iso_o, 2), clk_i, por_n)
+  `OL_ASSERT(a_ctrl_iso_first, $fell(ctrl_rst_no) |-> $past(ctrl_iso_o) || powerup_q, clk_i,
+             por_sync_n)
+  `OL_ASSERT(a_mem_iso_first, $fell(mem_rst_no) |-> $past(mem_iso_o) || powerup_q, clk_i,
+             por_sync_n)
+  `OL_ASSERT(a_ctrl_iso_in_reset, !ctrl_rst_no |-> ctrl_iso_o, clk_i, por_sync_n)
+  `OL_ASSERT(a_mem_iso_in_reset, !mem_rst_no |-> mem_iso_o, clk_i, por_sync_n)
+  `OL_ASSERT(a_ctrl_iso_last, $fell(ctrl_iso_o) |-> ctrl_rst_no && $past(ctrl_rst_no), clk_i,
+             por_sync_n)
+  `OL_ASSERT(a_mem_iso_last, $fell(mem_iso_o) |-> mem_rst_no && $past(mem_rst_no), clk_i,
+             por_sync_n)
+  `OL_ASSERT(a_ctrl_release_third, $rose(ctrl_rst_no) |-> $past(rst_ni, 3), clk_i, por_sync_n)
+  `OL_ASSERT(a_mem_release_third, $rose(mem_rst_no) |-> $past(mem_rst_ni, 3), clk_i, por_sync_n)
+  `OL_ASSERT(a_entering_isolated, (entering_q & ~iso_q) == '0, clk_i, por_sync_n)
+  `OL_ASSERT(a_ctrl_busy_in_reset, !ctrl_rst_no |-> ctrl_busy_o, clk_i, por_sync_n)
+  `OL_ASSERT(a_mem_busy_in_reset, !mem_rst_no |-> mem_busy_o, clk_i, por_sync_n)
+  `OL_COVER(c_ctrl_alone, $fell(ctrl_rst_no) && mem_rst_no, clk_i, por_sync_n)
+  `OL_COVER(c_mem_alone, $fell(mem_rst_no) && ctrl_rst_no, clk_i, por_sync_n)
+  `OL_COVER(c_back_into_reset, $fell(ctrl_rst_no) && $past(ctrl_iso_o, 2), clk_i, por_sync_n)
 `endif
 
 endmodule
