@@ -196,8 +196,9 @@ internal resets assert at once.
 The inputs are low together for a moment also when one rises as the other falls, and the block
 may or may not take such an overlap as a power-up reset. Both outcomes are sequences described
 above. Either both internal resets assert at once and each is released at the third edge after
-its own input rises, or the side whose input fell runs its own isolated sequence. The overlap
-reaches only synchronizer flops, so no internal reset pulses for less than a clock cycle.
+its own input rises, or the side whose input fell runs its own isolated sequence and the other
+side may run one too, as after a short pulse on its input. The overlap reaches only synchronizer
+flops, so no internal reset pulses for less than a clock cycle.
 
 No port accepts a transfer while the logic behind it is in reset. ``pready_o`` is low from the
 moment ``rst_ni`` falls until the controller is out of reset, and rises within 6 cycles after
