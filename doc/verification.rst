@@ -812,7 +812,7 @@ by side and took under a minute.
      - ``ol_rst_ctrl``
      - prove (PDR, asynchronous inputs)
      - pass
-     - 1 s
+     - 2 s
      - Metastability, and pulses shorter than a flop can take, which a model without delays
        cannot show.
    * - Both inputs low, also between two edges, find both internal resets asserted and both
@@ -822,7 +822,7 @@ by side and took under a minute.
      - ``ol_rst_ctrl``
      - prove (PDR, asynchronous inputs)
      - pass
-     - 1 s
+     - 2 s
      - The assertion at the fourth edge.
    * - Every cover statement of a checker is reached (``*_cover.sby``)
      - all six
