@@ -22,9 +22,6 @@ Features not yet built
      - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
        the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
        and passes but is not part of ``make ci``.
-   * - The four-instance JTAG chain at the top level
-     - The TAP was run in a chain of four instances only in a bench outside the test suite. No
-       committed test runs four instances of ``ol_mbist``.
 
 Tests planned from the window models
 ------------------------------------
@@ -48,9 +45,10 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The BIRA target's fail-map distribution never fills the table
-     - At most six single-bit fails plus two rows of a failing I/O reach the table, so the 99.5%
-       figure says nothing of the table near full. The directed overflow tests cover that case.
+   * - The BIRA capture invariants are checked in simulation only
+     - The search counts every row of a slice once because the table's rows are distinct and none
+       is a must-repair row. Assertions in ``ol_bira`` check this in the unit and top-level tests,
+       and no formal proof covers the unit.
    * - The multi-bit TCK-to-core crossing relies on its handshake
      - The timing constraints give the crossing's data no maximum-delay bound, because the clock
        groups are asynchronous.
