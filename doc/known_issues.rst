@@ -45,10 +45,6 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The BIRA capture invariants are checked in simulation only
-     - The search counts every row of a slice once because the table's rows are distinct and none
-       is a must-repair row. Assertions in ``ol_bira`` check this in the unit and top-level tests,
-       and no formal proof covers the unit.
    * - The multi-bit TCK-to-core crossing relies on its handshake
      - The timing constraints give the crossing's data no maximum-delay bound, because the clock
        groups are asynchronous.

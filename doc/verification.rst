@@ -658,6 +658,9 @@ to the top-level testbench as follows.
    bind ol_resp ol_resp_check #(.MEM_INDEX(MEM_INDEX), .GEOM(GEOM)) u_formal_check (
        .queue_count_i(count_q), .track_i(1'b1), .*);
 
+The ``ol_bira`` checker is the exception. It reads the capture slices inside the unit, and its
+invariants run in simulation as the unit's own assertions of the same names.
+
 Properties about one op or entry among many follow a single one, picked by a free input
 (``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
 The harness instantiates the unit and its checker, leaves every other input free and assumes
@@ -699,6 +702,10 @@ and the invariant must follow it.
      - both reset inputs change at any time, and the clock is free
      - Both inputs low at the start. No input changes in the solver step of a rising clock
        edge, as setup and hold would have it.
+   * - ``ol_bira``
+     - ``NUM_MEMS`` = 2, 256 words of 8 bits, 2 column bits (64 rows)
+     - Memories that are not built compare nothing. Compares, run starts and analysis requests
+       are otherwise free.
 
 The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
 a last bit still run to element 15.
@@ -828,11 +835,20 @@ by side and took under a minute.
      - pass
      - 2 s
      - The assertion at the fourth edge.
-   * - Every cover statement of a checker is reached (``*_cover.sby``)
-     - all six
-     - cover (depth 20 to 30)
+   * - The capture table never holds a row twice or a must row, no bit in more than two of its
+       rows, and no entry on the forced I/O bit. The must rows fill in order, differ, and
+       overflow only when both are taken (``a_row_once``, ``a_row_not_must``,
+       ``a_bit_two_rows``, ``a_forced_purged``, ``a_must_order``)
+     - ``ol_bira``
+     - prove (k-induction, depth 3)
      - pass
-     - 1 to 12 s
+     - 22 to 47 s, on a loaded machine
+     - The search and its verdicts. Other geometries.
+   * - Every cover statement of a checker is reached (``*_cover.sby``)
+     - all seven
+     - cover (depth 12 to 30)
+     - pass
+     - 1 to 12 s, ``ol_bira`` 18 to 37 s on a loaded machine
      -
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
@@ -901,6 +917,14 @@ counterexample.
      - ``a_ctrl_release_not_early``
    * - ``ol_rst_ctrl`` holds a side in reset one edge longer while the other side enters reset
      - ``a_ctrl_release_due``
+   * - ``ol_bira`` inserts a second bit of a table row as a new entry
+     - ``a_row_not_must``
+   * - ``ol_bira`` keeps the table entry of a row that becomes a must row
+     - ``a_row_not_must``
+   * - ``ol_bira`` never finds two table rows on one bit
+     - ``a_bit_two_rows``
+   * - ``ol_bira`` keeps the entries of the bit it forces onto the spare I/O
+     - ``a_forced_purged``
 
 Test plan
 ---------
