@@ -838,7 +838,8 @@ by side and took under a minute.
    * - The capture table never holds a row twice or a must row, no bit in more than two of its
        rows, and no entry on the forced I/O bit. The must rows fill in order, differ, and
        overflow only when both are taken (``a_row_once``, ``a_row_not_must``,
-       ``a_bit_two_rows``, ``a_forced_purged``, ``a_must_order``)
+       ``a_bit_two_rows``, ``a_forced_purged``, ``a_must_order``, ``a_must_distinct``,
+       ``a_must_over_full``)
      - ``ol_bira``
      - prove (k-induction, depth 3)
      - pass

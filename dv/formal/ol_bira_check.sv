@@ -69,8 +69,9 @@ module ol_bira_check
   a_row_not_must: assert property (@(posedge clk_i) disable iff (!rst_ni) row_in_must == '0);
   a_bit_two_rows: assert property (@(posedge clk_i) disable iff (!rst_ni) bit_thrice == '0);
   a_forced_purged: assert property (@(posedge clk_i) disable iff (!rst_ni) forced_left == '0);
-  a_must_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      must_gap == '0 && must_same == '0 && over_early == '0);
+  a_must_order: assert property (@(posedge clk_i) disable iff (!rst_ni) must_gap == '0);
+  a_must_distinct: assert property (@(posedge clk_i) disable iff (!rst_ni) must_same == '0);
+  a_must_over_full: assert property (@(posedge clk_i) disable iff (!rst_ni) over_early == '0);
 
   // Slices that reach their limits
   logic [NUM_MEMS-1:0] table_full;
