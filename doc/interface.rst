@@ -250,6 +250,31 @@ accept functional writes and refuse reads until software writes ``RELEASE``, whi
 to service. A memory claimed when the controller reset asserts becomes dirty once the controller
 is out of reset. Every refused request sets the memory's bit in ``REFUSED``.
 
+``MEM_STATUS`` shows each memory's state, one cycle after the change that sets it. Where more
+than one row applies, the first one in the table is shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Shown while
+   * - 2 offline
+     - the memory is in the running batch and its test side owns the macro, until the batch ends
+   * - 1 claimed
+     - the memory is in the running batch and the test side does not own the macro yet
+   * - 3 window
+     - the in-field walk is on the memory
+   * - 1 claimed
+     - the collar is claimed outside a batch, between a controller reset and the collar's move to
+       dirty
+   * - 5 dirty
+     - the memory's batch has ended and software has not written ``RELEASE`` for it
+   * - 4 repairing
+     - the memory is in service and its collar has no repair loaded, from ``mem_rst_ni`` until a
+       boot run has reloaded it
+   * - 0 service
+     - otherwise
+
 In service with a live window, ``func_ready_o`` can be low in three cases:
 
 - the request addresses a word whose save read has been issued and whose data has not yet
@@ -635,15 +660,41 @@ Software repair
 ``SW_REPAIR`` writes one entry of one memory's repair register. For a memory that is claimed or
 dirty any entry can be written. If a run is testing that memory, the change waits until its batch
 has ended, so a remap never appears in the middle of an element. For a memory in service only a
-new row repair in a free entry (target 3, "any free row") is accepted. Rewriting or clearing an
+new row repair in a free entry (target 3, "any free row") is accepted. Target 3 always enables
+the entry it takes, whatever the enable bit holds. Rewriting or clearing an
 enabled entry, and any spare I/O change, are refused for a memory in service. The free entry is
 chosen from the collar's own register, read by a chain capture, entry 0 before entry 1. A
 request for a free row when both entries are enabled is refused and raises the repair interrupt.
 
-The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request (busy,
-done or refused) shows in ``STATUS``. Only a write while a request is still busy is refused with
-``pslverr_o``. A memory in reset or without its repair loaded refuses the request, and so does a
-``mem_rst_ni`` that arrives while the request is still busy.
+The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request shows
+in ``STATUS[13:12]``. Only a write while a request is still busy is refused with ``pslverr_o``,
+and it leaves the code alone. A memory in reset or without its repair loaded refuses the
+request, and so does a ``mem_rst_ni`` that arrives while the request is still busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+     - Set when
+   * - 0 idle
+     - no request since the controller reset
+     - the controller reset
+   * - 1 busy
+     - a request has been taken and has not ended
+     - the request is taken
+   * - 2 done
+     - the last request changed the repair register
+     - the update, for a claimed or dirty memory, or the restore of the row's words, for a memory
+       in service
+   * - 3 refused
+     - the last request ended without a change
+     - the write, for a request that cannot be taken (for example a target other than 3 for a
+       memory in service), or the end of a taken request that found no free entry, a row already
+       in a spare, or a collar reset
+
+A code stays until the next request is taken, so software can poll for busy to clear. Only the
+controller reset returns it to idle.
 
 A row repair of a memory in service is applied through a repair window, because the spare row
 holds no data yet. The collar saves the row's words (``2**col_bits`` consecutive words starting
@@ -1024,8 +1075,9 @@ set by events and cleared by writing one.
    * - fail
      - a production or in-field run ended with a fail verdict
    * - repair exhausted
-     - a free spare row was needed and none was left, a soft-repaired window failed again, or
-       BIRA found a memory unrepairable
+     - a free spare row was needed and none was left, a window failed in a row that an enabled
+       entry already names (a fail in a spare row), a soft-repaired window failed again, or BIRA
+       found a memory unrepairable
 
 JTAG
 ----
