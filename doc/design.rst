@@ -128,7 +128,9 @@ fail has reached ``ol_diag`` once it is seen.
 the memories in ``run_mask_i``, and the first failing memory of the run, cleared at
 ``run_begin_i`` (the first batch only). With ``log_en_i`` it pushes one fail FIFO entry per
 failing compare. The scheduler empties the FIFO with ``fifo_clear_i`` at the start of a
-production run with fail logging, so entries of earlier batches wait for software.
+production run with fail logging, so entries of earlier batches wait for software. The
+expectation queue and the fail FIFO are both ``ol_fifo``, a queue of flops that a clear empties
+(``resync_i`` and ``fifo_clear_i``).
 
 ``ol_retain`` drives the engine's ``pause_i`` during the retention pass. It raises the pause in
 the cycle the engine enters element 1 or 3 of that program, holds it until every credit is home

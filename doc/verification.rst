@@ -656,7 +656,7 @@ to the top-level testbench as follows.
 .. code-block:: systemverilog
 
    bind ol_resp ol_resp_check #(.MEM_INDEX(MEM_INDEX), .GEOM(GEOM)) u_formal_check (
-       .queue_count_i(count_q), .track_i(1'b1), .*);
+       .queue_count_i(queue_count), .track_i(1'b1), .*);
 
 The ``ol_bira`` checker is the exception. It reads the capture slices inside the unit, and its
 invariants run in simulation as the unit's own assertions of the same names.

@@ -125,56 +125,38 @@ module ol_diag
   end
 
   // Fail FIFO
-  fifo_entry_t                  fifo_q     [FIFO_DEPTH];
-  logic        [     PTR_W-1:0] wr_ptr_q;
-  logic        [     PTR_W-1:0] rd_ptr_q;
-  logic        [FIFO_CNT_W-1:0] count_q;
   logic                         fifo_clear;
   logic                         fifo_full;
   logic                         fifo_empty;
   logic                         push;
   logic                         pop;
+  fifo_entry_t                  fifo_head;
+  logic        [FIFO_CNT_W-1:0] count;
 
   assign fifo_clear = fifo_clear_i;
-  assign fifo_empty = (count_q == '0);
-  assign fifo_full = (count_q == FIFO_CNT_W'(FIFO_DEPTH));
+  assign fifo_empty = (count == '0);
+  assign fifo_full = (count == FIFO_CNT_W'(FIFO_DEPTH));
   assign push = log_en_i && |cmp_fail && !fifo_full && !fifo_clear;
   assign pop = fifo_pop_i && !fifo_empty && !fifo_clear;
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      fifo_q[wr_ptr_q] <= push_entry;
-    end
-  end
+  ol_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .T    (fifo_entry_t)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(fifo_clear),
+      .push_i (push),
+      .data_i (push_entry),
+      .pop_i  (pop),
+      .head_o (fifo_head),
+      .count_o(count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else if (fifo_clear) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push) begin
-        wr_ptr_q <= wr_ptr_q + PTR_W'(1);
-      end
-      if (pop) begin
-        rd_ptr_q <= rd_ptr_q + PTR_W'(1);
-      end
-      if (push && !pop) begin
-        count_q <= count_q + FIFO_CNT_W'(1);
-      end else if (pop && !push) begin
-        count_q <= count_q - FIFO_CNT_W'(1);
-      end
-    end
-  end
-
-  assign fifo_head_o  = fifo_empty ? '0 : fifo_q[rd_ptr_q];
+  assign fifo_head_o  = fifo_empty ? '0 : fifo_head;
   assign fifo_empty_o = fifo_empty;
-  assign fifo_count_o = count_q;
-  assign fifo_free_o  = FIFO_CNT_W'(FIFO_DEPTH) - count_q;
+  assign fifo_count_o = count;
+  assign fifo_free_o  = FIFO_CNT_W'(FIFO_DEPTH) - count;
 
   // The engine keeps the only count of reads in flight, so a resync leaves nothing to clear here.
   logic unused_inputs;
@@ -195,8 +177,6 @@ module ol_diag
   `OL_ASSERT_KNOWN(a_retire_known, read_retire_o, clk_i, rst_ni)
   `OL_ASSERT(a_one_compare_logging, !log_en_i || $onehot0(cmp_valid), clk_i, rst_ni)
   `OL_ASSERT(a_no_push_full, !(log_en_i && |cmp_fail && fifo_full && !fifo_clear), clk_i, rst_ni)
-  `OL_ASSERT(a_count_range, count_q <= FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
-  `OL_ASSERT(a_count_pointers, count_q[PTR_W-1:0] == PTR_W'(wr_ptr_q - rd_ptr_q), clk_i, rst_ni)
   `OL_ASSERT(a_free_count, (fifo_free_o + fifo_count_o) == FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
   `OL_ASSERT(a_head_empty, !fifo_empty || (fifo_head_o == '0), clk_i, rst_ni)
   `OL_ASSERT(a_unused_quiet, stray_valid == '0, clk_i, rst_ni)

@@ -13,6 +13,7 @@ ol_sched_fit.sv
 ol_sched_collars.sv
 ol_sched.sv
 ol_march.sv
+ol_fifo.sv
 ol_resp.sv
 ol_diag.sv
 ol_bira.sv

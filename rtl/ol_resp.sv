@@ -79,49 +79,29 @@ module ol_resp
   end
 
   // Expectation queue
-  expect_t               queue_q     [DEPTH];
-  logic    [  PTR_W-1:0] wr_ptr_q;
-  logic    [  PTR_W-1:0] rd_ptr_q;
-  logic    [COUNT_W-1:0] count_q;
   logic                  queue_empty;
   logic                  pop;
   expect_t               head;
-
-  assign queue_empty = (count_q == '0);
-  assign head = queue_q[rd_ptr_q];
+  logic    [COUNT_W-1:0] queue_count;
 
   // A beat is taken on entry together with its expectation, and nothing is taken in resync.
   assign pop = ret_i.valid && !resync_i && !queue_empty;
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[wr_ptr_q] <= push_entry;
-    end
-  end
+  ol_fifo #(
+      .DEPTH(DEPTH),
+      .T    (expect_t)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(resync_i),
+      .push_i (push),
+      .data_i (push_entry),
+      .pop_i  (pop),
+      .head_o (head),
+      .count_o(queue_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else if (resync_i) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push) begin
-        wr_ptr_q <= wr_ptr_q + PTR_W'(1);
-      end
-      if (pop) begin
-        rd_ptr_q <= rd_ptr_q + PTR_W'(1);
-      end
-      if (push && !pop) begin
-        count_q <= count_q + COUNT_W'(1);
-      end else if (pop && !push) begin
-        count_q <= count_q - COUNT_W'(1);
-      end
-    end
-  end
+  assign queue_empty = (queue_count == '0);
 
   // Beat register
   logic                 beat_valid_q;
@@ -224,9 +204,7 @@ module ol_resp
   `OL_ASSERT_KNOWN(a_ret_valid_known, ret_i.valid, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_cmp_valid_known, cmp_o.valid, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_idle_known, idle_o, clk_i, rst_ni)
-  `OL_ASSERT(a_count_range, count_q <= COUNT_W'(DEPTH), clk_i, rst_ni)
-  `OL_ASSERT(a_count_pointers, count_q[PTR_W-1:0] == PTR_W'(wr_ptr_q - rd_ptr_q), clk_i, rst_ni)
-  `OL_ASSERT(a_no_overflow, !(push && !pop && (count_q == COUNT_W'(DEPTH))), clk_i, rst_ni)
+  `OL_ASSERT(a_no_overflow, !(push && !pop && (queue_count == COUNT_W'(DEPTH))), clk_i, rst_ni)
   `OL_ASSERT(a_no_issue_in_resync, !(resync_i && op_i.valid && op_i.mask[MEM_INDEX]), clk_i, rst_ni)
   `OL_ASSERT(a_beat_expected, !(ret_i.valid && !resync_i && queue_empty), clk_i, rst_ni)
   `OL_ASSERT(a_fence_pairs, !pop || (ret_i.fence == (head.kind == OP_FENCE)), clk_i, rst_ni)
@@ -238,7 +216,7 @@ module ol_resp
   `OL_ASSERT(a_cmp_width, ((cmp_o.expected | cmp_o.actual) & ~WORD_MASK) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_cmp_addr_range, (cmp_o.addr & ~ADDR_MASK) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_idle_empty, !idle_o || queue_empty, clk_i, rst_ni)
-  `OL_COVER(c_queue_full, count_q == COUNT_W'(DEPTH), clk_i, rst_ni)
+  `OL_COVER(c_queue_full, queue_count == COUNT_W'(DEPTH), clk_i, rst_ni)
   `OL_COVER(c_push_pop, push && pop, clk_i, rst_ni)
   `OL_COVER(c_fail, cmp_o.valid && cmp_o.fail, clk_i, rst_ni)
   `OL_COVER(c_fold, fold, clk_i, rst_ni)

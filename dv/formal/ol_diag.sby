@@ -7,11 +7,12 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --top ol_diag_formal ol_pkg.sv ol_diag.sv ol_diag_check.sv
+read_slang --no-implicit-memories --top ol_diag_formal ol_pkg.sv ol_fifo.sv ol_diag.sv ol_diag_check.sv
 prep -top ol_diag_formal
 
 [files]
 rtl/ol_pkg.sv
 rtl/ol_assert.svh
+rtl/ol_fifo.sv
 rtl/ol_diag.sv
 dv/formal/ol_diag_check.sv

@@ -195,13 +195,13 @@ module ol_diag_formal
   assign tracked_slot = u_check.rd_ptr_q + u_check.ahead_q[3:0];
 
   l_pointers: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_diag.wr_ptr_q == u_check.wr_ptr_q && u_diag.rd_ptr_q == u_check.rd_ptr_q &&
+      u_diag.u_fifo.wr_ptr_q == u_check.wr_ptr_q && u_diag.u_fifo.rd_ptr_q == u_check.rd_ptr_q &&
       u_check.count_q <= 5'(FIFO_DEPTH) &&
       4'(u_check.wr_ptr_q - u_check.rd_ptr_q) == u_check.count_q[3:0]);
   l_picked: assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_check.picked_q || !u_check.tracking_q);
   l_tracked: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_check.tracking_q || (u_check.ahead_q < u_check.count_q &&
-                              u_diag.fifo_q[tracked_slot] == u_check.tracked_q));
+                              u_diag.u_fifo.data_q[tracked_slot] == u_check.tracked_q));
 
 endmodule

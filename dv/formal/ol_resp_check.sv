@@ -300,7 +300,7 @@ module ol_resp_formal
       .MEM_INDEX(0),
       .GEOM     (GEOM)
   ) u_check (
-      .queue_count_i(u_resp.count_q),
+      .queue_count_i(u_resp.queue_count),
       .*
   );
 
@@ -322,14 +322,14 @@ module ol_resp_formal
   assign tracked_slot = u_check.rd_ptr_q + u_check.ahead_q[3:0];
 
   assign tracked_in_queue =
-      u_resp.queue_q[tracked_slot].kind == op_kind(u_check.tracked_q.kind) &&
-      u_resp.queue_q[tracked_slot].index == u_check.tracked_q.index[7:0] &&
-      u_resp.queue_q[tracked_slot].addr_mode == u_check.tracked_q.addr_mode &&
-      u_resp.queue_q[tracked_slot].background == u_check.tracked_q.background &&
-      u_resp.queue_q[tracked_slot].polarity == u_check.tracked_q.polarity &&
-      u_resp.queue_q[tracked_slot].element == u_check.tracked_q.element &&
-      u_resp.queue_q[tracked_slot].step == u_check.tracked_q.step &&
-      u_resp.queue_q[tracked_slot].retention == u_check.tracked_q.retention;
+      u_resp.u_queue.data_q[tracked_slot].kind == op_kind(u_check.tracked_q.kind) &&
+      u_resp.u_queue.data_q[tracked_slot].index == u_check.tracked_q.index[7:0] &&
+      u_resp.u_queue.data_q[tracked_slot].addr_mode == u_check.tracked_q.addr_mode &&
+      u_resp.u_queue.data_q[tracked_slot].background == u_check.tracked_q.background &&
+      u_resp.u_queue.data_q[tracked_slot].polarity == u_check.tracked_q.polarity &&
+      u_resp.u_queue.data_q[tracked_slot].element == u_check.tracked_q.element &&
+      u_resp.u_queue.data_q[tracked_slot].step == u_check.tracked_q.step &&
+      u_resp.u_queue.data_q[tracked_slot].retention == u_check.tracked_q.retention;
 
   assign tracked_in_beat =
       u_resp.beat_expect_q.kind == op_kind(u_check.tracked_q.kind) &&
@@ -345,7 +345,7 @@ module ol_resp_formal
   l_pending: assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_check.pending_q <= 5'(DEPTH));
   l_pointers: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_resp.wr_ptr_q == u_check.wr_ptr_q && u_resp.rd_ptr_q == u_check.rd_ptr_q &&
+      u_resp.u_queue.wr_ptr_q == u_check.wr_ptr_q && u_resp.u_queue.rd_ptr_q == u_check.rd_ptr_q &&
       4'(u_check.wr_ptr_q - u_check.rd_ptr_q) == u_check.pending_q[3:0]);
   l_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_resp.beat_valid_q == u_check.taken_q &&
@@ -367,7 +367,7 @@ module ol_resp_formal
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
     l_kind: assert property (@(posedge clk_i) disable iff (!rst_ni)
         5'(4'(slot - u_check.rd_ptr_q)) >= u_check.pending_q ||
-        u_resp.queue_q[slot].kind == op_kind(u_check.kinds_q[slot]));
+        u_resp.u_queue.data_q[slot].kind == op_kind(u_check.kinds_q[slot]));
   end
 
 endmodule
