@@ -12,27 +12,10 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Soft repair in operation
-     - The walk repairs failing rows and reruns the window, and the collar's unit testbench
-       (``soft_walk``) covers the update of a redirected row. The top-level tests of the feature
-       and the reference model's soft repair are not yet in the suite, so it is not yet called
-       built.
-   * - Software repair of a memory in service
-     - Runs through a repair window, with no run and beside an in-field walk. The collar's unit
-       testbench (``repair_window``) covers the window itself. The top-level tests
-       (``sw_repair_in_service``, ``sw_repair_live_window``) are not yet in the suite.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
        the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
        and passes but is not part of ``make ci``.
-
-Tests planned from the window models
-------------------------------------
-
-The window protocol models gave four counterexamples, each now a rule of the specification.
-``infield_rst_during_save`` and ``infield_mem_rst_mid_window`` (stimulus and checks in
-``verification.rst``) are not yet written as top-level tests, nor are
-``infield_abort_during_repair`` and ``infield_mem_rst_during_repair``.
 
 Weaknesses
 ----------
@@ -50,11 +33,8 @@ Weaknesses
        groups are asynchronous.
    * - The shared functional monitor is off for memories under in-field test
      - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
-       access is not. The in-field tests check those memories with their own monitor and the
-       same scoreboard instead.
-   * - In-field runs of the retention pass
-     - ``ALG.select = 3`` in an in-field run runs the retention program on each window without
-       its pauses, as specified, but no test covers it yet.
+       access is not. The in-field tests check those memories with their own monitor, against
+       the same scoreboard or against the reference model.
    * - Full Verilator build of the testbench
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.

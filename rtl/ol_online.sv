@@ -26,6 +26,7 @@ module ol_online
     input  logic                    abort_i,
     input  cfg_t                    cfg_i,
     input  apply_t                  pending_i,
+    input  logic     [MAX_MEMS-1:0] in_service_i,
     output apply_t                  apply_o,
     output logic                    busy_o,
     output logic                    done_o,
@@ -65,6 +66,7 @@ module ol_online
     input  row_req_t                   svc_req_i,
     input  logic                       svc_grant_i,
     output logic                       svc_done_o,
+    output logic                       svc_active_o,
     output logic        [MAX_MEMS-1:0] soft_repaired_o,
     output logic        [MAX_MEMS-1:0] soft_exhausted_o,
     output logic                       repair_event_o
@@ -157,6 +159,7 @@ module ol_online
   bg_e background_d, background_q;
   logic either_down_d, either_down_q;
   logic log_d, log_q;
+  logic soft_d, soft_q;
   logic [ROWS_W-1:0] fail_rows_d, fail_rows_q;
   logic rerun_d, rerun_q;
   logic taken_d, taken_q;
@@ -216,6 +219,18 @@ module ol_online
   assign svc_mask = MAX_MEMS'(1) << svc_req_i.mem;
   assign svc_state = state_q inside {SV_OPEN, SV_FENCE, SV_WAIT, SV_UPDATE, SV_CLOSE, SV_CLOSING};
 
+  // A request whose memory is over the budget is refused by the repair controller while it waits
+  logic svc_over_budget;
+  logic svc_serve;
+
+  assign svc_over_budget = over_budget[svc_req_i.mem];
+  assign svc_serve = svc_req_i.valid && !svc_inside_q && !abort_now && !svc_over_budget;
+
+  // The window's own soft-repair enable is the one active at its open or slide
+  logic repair_due;
+
+  assign repair_due = !rerun_q && soft_q && fail_rows_q != '0 && !abort_now;
+
   // Window command toward the engine
   always_comb begin
     inj_op_o = '0;
@@ -265,6 +280,7 @@ module ol_online
     background_d = background_q;
     either_down_d = either_down_q;
     log_d = log_q;
+    soft_d = soft_q;
     fail_rows_d = fail_rows_q;
     rerun_d = rerun_q;
     taken_d = taken_q;
@@ -297,26 +313,26 @@ module ol_online
           log_d = log_i;
           exhausted_d = exhausted_q & ~in_group;
           state_d = OL_SELECT;
-        end else if (svc_req_i.valid && svc_grant_i) begin
+        end else if (svc_req_i.valid && svc_grant_i && !svc_over_budget) begin
           svc_return_d = SVC_TO_IDLE;
           state_d = SV_OPEN;
         end
       end
 
-      // One memory per cycle, skipping those that are out of the group or over the budget. A
-      // pending power commit applies here first, with no window open.
+      // One memory per cycle, skipping those that are out of the group, over the budget or not in
+      // service. A pending power commit applies here first, with no window open.
       OL_SELECT: begin
         if (abort_now) begin
           state_d = OL_END;
         end else if (!pending_i.power) begin
-          if (mem_in_group && !mem_over_budget) begin
+          if (mem_in_group && !mem_over_budget && in_service_i[mem_q]) begin
             base_d = '0;
             first_d = 1'b1;
             cancel_d = 1'b0;
             reopen_d = 1'b0;
             state_d = OL_OPEN;
           end else begin
-            if (mem_in_group) begin
+            if (mem_in_group && mem_over_budget && in_service_i[mem_q]) begin
               verdict_we_o = mem_mask;
               verdict_o = VERDICT_SKIPPED;
             end
@@ -333,6 +349,7 @@ module ol_online
         alg_d = cfg_i.alg;
         background_d = cfg_i.background;
         either_down_d = cfg_i.either_down;
+        soft_d = cfg_i.soft_repair;
         if (inj_ready_i) begin
           open_d = 1'b1;
           state_d = OL_START;
@@ -357,9 +374,10 @@ module ol_online
         end
       end
 
-      // Window boundary: the algorithm and window groups move while we wait for the fence. A
-      // power commit could take the memory out of the budget with the window open, so we close
-      // the window, apply it with nothing in flight and open the next window afresh.
+      // Window boundary. The algorithm and window groups move in OL_BOUNDARY once the window's
+      // repair and rerun are done, so the rerun still finds its own microcode bank. A power
+      // commit could take the memory out of the budget with the window open, so we close the
+      // window, apply it with nothing in flight and open the next window afresh.
       OL_WAIT: begin
         if (fence_seen_q && resp_idle_i[mem_q]) begin
           state_d = OL_BOUNDARY;
@@ -377,16 +395,16 @@ module ol_online
             repair_event_d = 1'b1;
           end
         end
-        if (!rerun_q && cfg_i.soft_repair && fail_rows_q != '0 && !abort_now) begin
+        if (repair_due) begin
           fail_rows_d = fail_rows_q;
           taken_d = 1'b0;
           state_d = OL_REPAIR;
-        end else if (svc_req_i.valid && !svc_inside_q && !abort_now && !svc_same_mem) begin
+        end else if (svc_serve && !svc_same_mem) begin
           svc_return_d = SVC_TO_BOUNDARY;
           state_d = SV_OPEN;
-        end else if (svc_req_i.valid && !svc_inside_q && !abort_now && svc_in_window) begin
+        end else if (svc_serve && svc_in_window) begin
           state_d = OL_SVC_ROW;
-        end else if (svc_req_i.valid && !svc_inside_q && !abort_now) begin
+        end else if (svc_serve) begin
           svc_close_d = 1'b1;
           reopen_d = !last_window;
           state_d = OL_CLOSE;
@@ -486,6 +504,7 @@ module ol_online
           alg_d = cfg_i.alg;
           background_d = cfg_i.background;
           either_down_d = cfg_i.either_down;
+          soft_d = cfg_i.soft_repair;
           if (inj_ready_i) begin
             svc_landed_d = svc_landed_q | (svc_inside_q & svc_leaving);
             base_d = base_q + MAX_ADDR_W'(WIN_SLIDE);
@@ -611,6 +630,7 @@ module ol_online
       background_q <= BG_SOLID;
       either_down_q <= 1'b0;
       log_q <= 1'b0;
+      soft_q <= 1'b0;
       fail_rows_q <= '0;
       rerun_q <= 1'b0;
       taken_q <= 1'b0;
@@ -636,6 +656,7 @@ module ol_online
       background_q <= background_d;
       either_down_q <= either_down_d;
       log_q <= log_d;
+      soft_q <= soft_d;
       fail_rows_q <= fail_rows_d;
       rerun_q <= rerun_d;
       taken_q <= taken_d;
@@ -672,8 +693,8 @@ module ol_online
   always_comb begin
     apply_o = '0;
     apply_o.power = state_q inside {OL_SELECT, OL_APPLY};
-    apply_o.alg = state_q == OL_WAIT;
-    apply_o.window = state_q == OL_WAIT;
+    apply_o.alg = state_q == OL_BOUNDARY && !repair_due;
+    apply_o.window = state_q == OL_BOUNDARY && !repair_due;
   end
 
   // A repair window with no run leaves the walk idle
@@ -683,6 +704,7 @@ module ol_online
   assign busy_o = walk_active;
   assign fail_o = done_o && any_fail_q;
   assign window_mem_o = (!walk_active || state_q inside {OL_SELECT, OL_END}) ? '0 : mem_mask;
+  assign svc_active_o = svc_state || svc_close_q || svc_inside_q || state_q == OL_SVC_ROW;
   assign soft_repaired_o = repaired_q;
   assign soft_exhausted_o = exhausted_q;
   assign repair_event_o = repair_event_q;
@@ -715,6 +737,7 @@ module ol_online
              march_run_o.last_index == march_run_o.base_index + WIN_SPAN, clk_i, rst_ni)
   `OL_ASSERT(a_start_open, march_start_o |-> open_q && !march_busy_i, clk_i, rst_ni)
   `OL_ASSERT(a_mem_used, busy_o |-> MEMS_USED[mem_q], clk_i, rst_ni)
+  `OL_ASSERT(a_window_in_service, open_q |-> in_service_i[mem_q], clk_i, rst_ni)
   `OL_ASSERT(a_done_pulse, done_o |=> !done_o, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
   `OL_COVER(c_slide, inj_issue && inj_op_o.kind == OP_WIN_SLIDE, clk_i, rst_ni)
