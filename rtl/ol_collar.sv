@@ -560,11 +560,17 @@ module ol_collar
   assign chain_data_o = segment_q[0];
 
   // Row bits above this macro's row field are driven to zero
+  // The bypass waits for ownership, because the last functional read before a claim reaches the
+  // macro in the claim cycle and must still see the repair.
+  logic repair_bypassed;
+
+  assign repair_bypassed = ctrl_i.repair_bypass && owned_q;
+
   always_comb begin
     mem_repair_o = repair_q;
     mem_repair_o.row0 = repair_q.row0 & ROW_MASK;
     mem_repair_o.row1 = repair_q.row1 & ROW_MASK;
-    if (ctrl_i.repair_bypass) begin
+    if (repair_bypassed) begin
       mem_repair_o = '0;
     end
   end
@@ -613,6 +619,7 @@ module ol_collar
   `OL_ASSERT(a_test_owned, test_access |-> (owned_q && mode_q == CM_CLAIMED) || service, clk_i,
              rst_ni)
   `OL_ASSERT(a_owned_claimed, owned_q |-> mode_q == CM_CLAIMED, clk_i, rst_ni)
+  `OL_ASSERT(a_bypass_no_func, !(repair_bypassed && (func_access || win_access)), clk_i, rst_ni)
 
   // Window
   `OL_ASSERT(a_window_in_service, enqueue && is_window_cmd(op_i.kind) |-> service, clk_i, rst_ni)
