@@ -193,6 +193,13 @@ fourth rising edge of ``clk_i`` after the input falls and is released at the thi
 the input rises. When ``rst_ni`` and ``mem_rst_ni`` are low together, as at power-up, both
 internal resets assert at once.
 
+The inputs are low together for a moment also when one rises as the other falls, and the block
+may or may not take such an overlap as a power-up reset. Both outcomes are sequences described
+above. Either both internal resets assert at once and each is released at the third edge after
+its own input rises, or the side whose input fell runs its own isolated sequence and the other
+side may run one too, as after a short pulse on its input. The overlap reaches only synchronizer
+flops, so no internal reset pulses for less than a clock cycle.
+
 No port accepts a transfer while the logic behind it is in reset. ``pready_o`` is low from the
 moment ``rst_ni`` falls until the controller is out of reset, and rises within 6 cycles after
 ``rst_ni`` is released. A pulse on ``rst_ni`` shorter than a clock cycle is never lost, and a
@@ -242,6 +249,31 @@ the batch ends the memory becomes dirty, because the test has overwritten it. Di
 accept functional writes and refuse reads until software writes ``RELEASE``, which returns them
 to service. A memory claimed when the controller reset asserts becomes dirty once the controller
 is out of reset. Every refused request sets the memory's bit in ``REFUSED``.
+
+``MEM_STATUS`` shows each memory's state, one cycle after the change that sets it. Where more
+than one row applies, the first one in the table is shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Shown while
+   * - 2 offline
+     - the memory is in the running batch and its test side owns the macro, until the batch ends
+   * - 1 claimed
+     - the memory is in the running batch and the test side does not own the macro yet
+   * - 3 window
+     - the in-field walk is on the memory
+   * - 1 claimed
+     - the collar is claimed outside a batch, between a controller reset and the collar's move to
+       dirty
+   * - 5 dirty
+     - the memory's batch has ended and software has not written ``RELEASE`` for it
+   * - 4 repairing
+     - the memory is in service and its collar has no repair loaded, from ``mem_rst_ni`` until a
+       boot run has reloaded it
+   * - 0 service
+     - otherwise
 
 In service with a live window, ``func_ready_o`` can be low in three cases:
 
@@ -632,17 +664,43 @@ has ended, so a remap never appears in the middle of an element. Such a change m
 the rows it remaps hold no defined data afterwards, and software rewrites them once ``STATUS``
 shows done. A ``RELEASE`` write that names the memory of a busy software repair is refused with
 ``pslverr_o``. For a memory in service only a
-new row repair in a free entry (target 3, "any free row") is accepted. Rewriting or clearing an
+new row repair in a free entry (target 3, "any free row") is accepted. Target 3 always enables
+the entry it takes, whatever the enable bit holds. Rewriting or clearing an
 enabled entry, and any spare I/O change, are refused for a memory in service. The free entry is
 chosen from the collar's own register, read by a chain capture, entry 0 before entry 1. A
 request for a free row when both entries are enabled is refused and raises the repair interrupt.
 
-The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request (busy,
-done or refused) shows in ``STATUS``. Only a write while a request is still busy is refused with
-``pslverr_o``. A memory in reset or without its repair loaded refuses the request, and so does a
-``mem_rst_ni`` that arrives while the request is still busy. A request that enables a row entry
-(targets 0 and 1 with the enable bit, and target 3) with a row at or above the memory's row
-count is refused without the repair interrupt, on every path.
+The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request shows
+in ``STATUS[13:12]``. Only a write while a request is still busy is refused with ``pslverr_o``,
+and it leaves the code alone. A memory in reset or without its repair loaded refuses the
+request, and so does a ``mem_rst_ni`` that arrives while the request is still busy. A request
+that enables a row entry (targets 0 and 1 with the enable bit, and target 3) with a row at or
+above the memory's row count is refused without the repair interrupt, on every path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+     - Set when
+   * - 0 idle
+     - no request since the controller reset
+     - the controller reset
+   * - 1 busy
+     - a request has been taken and has not ended
+     - the request is taken
+   * - 2 done
+     - the last request changed the repair register
+     - the update, for a claimed or dirty memory, or the restore of the row's words, for a memory
+       in service
+   * - 3 refused
+     - the last request ended without a change
+     - the write, for a request that cannot be taken (for example a target other than 3 for a
+       memory in service), or the end of a taken request that found no free entry, a row already
+       in a spare, or a collar reset
+
+A code stays until the next request is taken, so software can poll for busy to clear. Only the
+controller reset returns it to idle.
 
 A row repair of a memory in service is applied through a repair window, because the spare row
 holds no data yet. The collar saves the row's words (``2**col_bits`` consecutive words starting
@@ -1045,8 +1103,9 @@ set by events and cleared by writing one.
    * - fail
      - a production or in-field run ended with a fail verdict
    * - repair exhausted
-     - a free spare row was needed and none was left, a soft-repaired window failed again, or
-       BIRA found a memory unrepairable
+     - a free spare row was needed and none was left, a window failed in a row that an enabled
+       entry already names (a fail in a spare row), a soft-repaired window failed again, or BIRA
+       found a memory unrepairable
 
 JTAG
 ----
