@@ -34,12 +34,6 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The BIRA capture invariants are checked in simulation only
-     - The search counts every row of a slice once because the table's rows are distinct and none
-       is a must-repair row. Assertions in ``ol_bira`` check this in the unit and top-level tests,
-       and no formal proof covers the unit.
-   * - The power-up reset is the OR of the two reset inputs
-     - It can glitch when both inputs change together, and synthesis flags the reset gating.
    * - The multi-bit TCK-to-core crossing relies on its handshake
      - The timing constraints give the crossing's data no maximum-delay bound, because the clock
        groups are asynchronous.
@@ -57,3 +51,10 @@ Weaknesses
    * - The engine and stage checkers do not run in simulation
      - Their models are sized for the proof (indices 0 to 3, two stages each way), so they are
        not bound into the testbenches. The collar, comparator and fail FIFO checkers are.
+   * - Functional writes to faulty words are not exercised during in-field repairs
+     - The soft repair and window tests keep random writes off every word that holds a fault or
+       may be moved by a repair while a run is active, so that the reference model's values stay
+       exact. Reads of those words are checked, and writes to them happen only between runs.
+       Reads of words on retention cells are not compared in ``infield_retention_select``,
+       because the macro model lets them decay with time and the reference model only at a
+       pause.
