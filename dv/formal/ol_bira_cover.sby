@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 12
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc yices

@@ -4,7 +4,7 @@ bind ol_resp ol_resp_check #(
     .MEM_INDEX(MEM_INDEX),
     .GEOM     (GEOM)
 ) u_formal_check (
-    .queue_count_i(count_q),
+    .queue_count_i(queue_count),
     .track_i      (1'b1),
     .*
 );
