@@ -103,10 +103,11 @@ $(ELAB_RUNS): elab-%:
 	$(SYNTH_LINT) -G NUM_MEMS=$*
 
 # coverage
-# One Verilator build per configuration serves every test of the list. The C++ is compiled
-# without optimisation, because the top-level testbench becomes one very large function.
+# One Verilator build per configuration serves every test of the list. Verilator and the C++
+# compiler both run without optimisation, because the top-level testbench becomes one very large
+# function and the optimised passes took several times longer on it.
 COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique -O0 \
   -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
 coverage:

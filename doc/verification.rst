@@ -1129,8 +1129,9 @@ and only the sizes compare well.
    * - The unit testbenches with the same options
      - 186 s (``ol_march_tb``) to 401 s (``ol_bira_tb``) under the same load.
 
-``make coverage`` therefore builds with the default Verilator options and ``-O0`` for every
-C++ file, and allows each build 3600 s. The ``--debug`` internal error seen before was not met,
+``make coverage`` therefore builds with Verilator's ``-O0`` and ``-O0`` for every C++ file, and
+allows each build 3600 s. Verilator's own optimisation on the same build had used more than 6
+minutes of CPU without finishing, where ``-O0`` took about a minute and a half. The ``--debug`` internal error seen before was not met,
 because the target does not use ``--debug``. Keeping the busiest testbench tasks out of line with
 Verilator's ``no_inline_task`` comment inside each task is the next step to try.
 
