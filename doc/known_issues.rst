@@ -17,11 +17,13 @@ Features not yet built
        not measured.
    * - Coverage figures
      - ``make coverage`` has not completed on this tree, so the 90% line and branch figures of
-       ``rtl/`` and the hit or missed state of the top-level cover points are not measured. Its
-       top-level Verilator build ran past the build time-out on a machine shared with other
-       jobs, with the testbench's tasks kept out of line, and the default build that the target
-       now uses was not run to its end here. The chain bench is left out of the coverage runs,
-       because Verilator's C++ for it does not compile.
+       ``rtl/`` and the hit or missed state of the top-level cover points are not measured.
+       Verilator inlines every task of the top-level testbench into one function, now a C++
+       file of 139 MB, whose compile did not finish on a machine shared with other jobs. Keeping
+       the busiest tasks out of line with ``no_inline_task`` comments in the testbench is the
+       next step. Until then ``make coverage``, and with it ``make ci``, can run past CI's time
+       limit. The chain bench is left out of the coverage runs, because Verilator's C++ for it
+       does not compile.
 
 Weaknesses
 ----------

@@ -1131,7 +1131,9 @@ and only the sizes compare well.
 
 ``make coverage`` therefore builds with Verilator's ``-O0`` and ``-O0`` for every C++ file, and
 allows each build 3600 s. Verilator's own optimisation on the same build had used more than 6
-minutes of CPU without finishing, where ``-O0`` took about a minute and a half. The ``--debug`` internal error seen before was not met,
+minutes of CPU without finishing, where ``-O0`` took about a minute and a half. With the tests
+added since, the file that holds the test function has grown to 139 MB, and its compile did not
+finish here. The ``--debug`` internal error seen before was not met,
 because the target does not use ``--debug``. Keeping the busiest testbench tasks out of line with
 Verilator's ``no_inline_task`` comment inside each task is the next step to try.
 
