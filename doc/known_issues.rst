@@ -60,3 +60,21 @@ Weaknesses
        Reads of words on retention cells are not compared in ``infield_retention_select``,
        because the macro model lets them decay with time and the reference model only at a
        pause.
+
+Mutants not yet caught
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - State
+   * - 39, the repair image held for every slot during a soft or row repair
+     - Survives every soft-repair and in-service repair test tried, and eqy finds it different
+       from the unit. A test that reads back the repair words of the other memories and fields
+       after a soft repair is needed. Until then ``make mutants`` fails.
+   * - 36, a loop bound of the BIRA slice checks
+     - Changes only code that feeds assertions, so its row names eqy, but the proof did not
+       finish here (see the verification plan). ``make mutants`` runs it again.
+   * - 34, the reset value of the in-field repair event
+     - Waived. No listed test reads ``IRQ_STATUS`` straight after ``rst_ni`` before clearing it.

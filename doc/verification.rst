@@ -1207,9 +1207,9 @@ this way instead.
 Results
 ~~~~~~~
 
-Every row below was judged by ``make mutants``, on the whole table before the soft-repair
+The rows below were judged by ``make mutants``, on the whole table before the soft-repair
 changes merged and on subsets of rows afterwards, with the test time-out raised to 1500 s on
-the loaded machine.
+the loaded machine. Row 34 is waived with its reason in the table, as row 10 is.
 
 .. list-table::
    :header-rows: 1
@@ -1228,13 +1228,17 @@ the loaded machine.
    * - Row 37
      - proved equivalent by eqy (102 partitions)
    * - Row 36
-     - EQY36
+     - not yet judged. eqy had proved 664 of about 4,000 partitions of ``ol_bira`` when it was
+       stopped, and a run with every partition merged into one did not finish in 900 s
    * - Row 34
      - survived ``rst_first_cycle``, ``infield_soft_repair_after_rst``, ``rst_mid_batch``,
        ``infield_rst_ctrl`` and ``bira_status_clear``
    * - Row 39
      - survived ``infield_soft_repair``, ``sw_repair_in_service`` and
-       ``boot_during_soft_repair``. EQY39
+       ``boot_during_soft_repair``, ``infield_soft_repair_in_spare``,
+       ``infield_soft_repair_exhausted``, ``infield_soft_repair_spare_fail``,
+       ``infield_window_edge_soft_repair`` and ``sw_repair_live_window``. eqy found the unit and
+       the mutant different within 2 cycles from a free start, so the row needs a new test
 
 Test plan
 ---------
