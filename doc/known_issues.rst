@@ -75,6 +75,6 @@ Mutants not yet caught
        after a soft repair is needed. Until then ``make mutants`` fails.
    * - 36, a loop bound of the BIRA slice checks
      - Changes only code that feeds assertions, so its row names eqy, but the proof did not
-       finish here (see the verification plan). ``make mutants`` runs it again.
+       finish here (see "Mutants" in the verification document). ``make mutants`` runs it again.
    * - 34, the reset value of the in-field repair event
      - Waived. No listed test reads ``IRQ_STATUS`` straight after ``rst_ni`` before clearing it.
