@@ -139,7 +139,7 @@ $(MODEL_RUNS): model-%:
 # Formal proofs
 # Every job runs even when another fails. A job passes only if its log ends in PASS, so an
 # error, a time-out or an undecided proof fails the target. An induction job runs two solvers,
-# so half as many jobs as cores run at once, and each job file allows 1200 s.
+# so half as many jobs as cores run at once, and each job file allows 1800 s.
 FORMAL_PARALLEL := $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 
 formal:

@@ -795,7 +795,8 @@ Results
 
 Times are wall-clock times of one job alone on eight cores. ``make formal`` runs half as many
 jobs side by side as there are cores, because an induction job runs two solvers, and every job
-file allows 1200 s. On a loaded machine the collar and engine jobs took up to three minutes.
+file allows 1800 s. On a loaded machine the collar and engine jobs took up to three minutes, and
+the collar job over five minutes at a load average near 140.
 
 .. list-table::
    :header-rows: 1

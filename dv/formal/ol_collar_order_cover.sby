@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 20
-timeout 1200
+timeout 1800
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 mode prove
 multiclock on
-timeout 1200
+timeout 1800
 
 [engines]
 abc pdr

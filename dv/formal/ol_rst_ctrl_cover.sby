@@ -2,7 +2,7 @@
 mode cover
 depth 30
 multiclock on
-timeout 1200
+timeout 1800
 
 [engines]
 smtbmc yices
