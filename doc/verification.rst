@@ -1238,7 +1238,9 @@ the loaded machine. Row 34 is waived with its reason in the table, as row 10 is.
      - survived ``infield_soft_repair``, ``sw_repair_in_service`` and
        ``boot_during_soft_repair``, ``infield_soft_repair_in_spare``,
        ``infield_soft_repair_exhausted``, ``infield_soft_repair_spare_fail``,
-       ``infield_window_edge_soft_repair`` and ``sw_repair_live_window``. eqy found the unit and
+       ``infield_window_edge_soft_repair``, ``sw_repair_live_window``,
+       ``infield_cm_time_soft_repair``, ``infield_soft_repair_after_rst`` and
+       ``infield_mem_rst_during_repair``. eqy found the unit and
        the mutant different within 2 cycles from a free start, so the row needs a new test
 
 Test plan
