@@ -56,6 +56,8 @@ int olm_bira_io(void);
 int olm_fuse_word(int index, int valid_record, int row0_en, int row0, int row1_en, int row1,
                   int io_en, int io);
 
+int olm_run_infield(int mem, int alg, int background, int either_down);
+
 /* In-field runs with soft repair, and software repair of a memory in service */
 int olm_run_infield_soft(int mem, int alg, int background, int either_down, int soft);
 int olm_soft_status(int mem);

@@ -14,11 +14,13 @@ bira_cell_t map_cells[$];
 bit map_taken[int];
 
 function automatic void map_clear();
+  /*verilator no_inline_task*/
   map_cells.delete();
   map_taken.delete();
 endfunction
 
 function automatic void map_add(int addr, int bit_index);
+  /*verilator no_inline_task*/
   int key;
   key = addr * 64 + bit_index;
   if (map_taken.exists(key)) return;
@@ -27,20 +29,24 @@ function automatic void map_add(int addr, int bit_index);
 endfunction
 
 function automatic int map_rows(int m);
+  /*verilator no_inline_task*/
   return mem_words(m) >> mem_col_bits(m);
 endfunction
 
 function automatic int map_addr(int m, int row, int col);
+  /*verilator no_inline_task*/
   return (row << mem_col_bits(m)) | col;
 endfunction
 
 function automatic void map_singles(int m, int count);
+  /*verilator no_inline_task*/
   repeat (count)
     map_add($urandom_range(mem_words(m) - 1), $urandom_range(mem_width(m) - 1));
 endfunction
 
 // A word with several failing bits needs its row
 function automatic void map_words(int m, int count);
+  /*verilator no_inline_task*/
   repeat (count) begin
     int addr;
     addr = $urandom_range(mem_words(m) - 1);
@@ -50,6 +56,7 @@ endfunction
 
 // A row failing on a different single bit in each of its words
 function automatic void map_row_bits(int m, int row, int words);
+  /*verilator no_inline_task*/
   int bits[$];
   for (int b = 0; b < mem_width(m); b++) bits.push_back(b);
   bits.shuffle();
@@ -58,11 +65,13 @@ function automatic void map_row_bits(int m, int row, int words);
 endfunction
 
 function automatic void map_columns(int m, int bit_index, int count);
+  /*verilator no_inline_task*/
   repeat (count) map_add($urandom_range(mem_words(m) - 1), bit_index);
 endfunction
 
 // Single-bit fails in distinct rows on distinct bits: every one takes a table entry
 function automatic void map_scattered(int m, int count);
+  /*verilator no_inline_task*/
   int rows[$];
   int bits[$];
   for (int b = 0; b < mem_width(m); b++) bits.push_back(b);
@@ -79,6 +88,7 @@ endfunction
 // Rows 7 and 40 fail on four distinct bits, one per word, and row 90 fails bit 5. Two spare rows
 // and the spare I/O on bit 5 repair it, though the fails hold nine distinct (row, bit) pairs.
 function automatic void map_two_wide_rows(int m);
+  /*verilator no_inline_task*/
   int first_bits[4] = '{3, 9, 12, 20};
   int second_bits[4] = '{1, 14, 22, 30};
   for (int col = 0; col < 4; col++) begin
@@ -89,6 +99,7 @@ function automatic void map_two_wide_rows(int m);
 endfunction
 
 function automatic void draw_map(int m, int map_class);
+  /*verilator no_inline_task*/
   map_clear();
   case (map_class)
     0: map_singles(m, $urandom_range(1, 10));
@@ -119,6 +130,7 @@ endfunction
 
 // The map goes to a scratch fault list that both the reference model and the macro model read
 task automatic load_map(int m, string path);
+  /*verilator no_inline_task*/
   int file;
   file = $fopen(path, "w");
   if (file == 0) begin
@@ -135,6 +147,7 @@ task automatic load_map(int m, string path);
 endtask
 
 function automatic bit map_covered(int m, tb_repair_t rep);
+  /*verilator no_inline_task*/
   foreach (map_cells[i]) begin
     int row;
     row = map_cells[i].addr >> mem_col_bits(m);
@@ -153,6 +166,7 @@ function automatic void short_march_words(ref int words[$]);
 endfunction
 
 task automatic test_bira_runs_random();
+  /*verilator no_inline_task*/
   int m;
   int maps;
   int words[$];
@@ -217,10 +231,10 @@ task automatic test_bira_runs_random();
     reg_read(ra("REPAIR_W1"), word1);
     reg_read(ra("IRQ_STATUS"), irq_status);
     found = decode_repair(word0, word1);
-    $display("map %0d (%s): %0d cells, model %s %p, MEM_STATUS BIRA bits %b, repair %p", map,
+    $display("map %0d (%s): %0d cells, model %s %s, MEM_STATUS BIRA bits %b, repair %s", map,
              MAP_CLASS_NAMES[map_class], map_cells.size(),
-             expect_repairable ? "repairable" : "unrepairable", model_rep, mem_status[13:11],
-             found);
+             expect_repairable ? "repairable" : "unrepairable", repair_text(model_rep),
+             mem_status[13:11], repair_text(found));
 
     tried[map_class]++;
     if (expect_repairable) repairable_maps[map_class]++;
@@ -246,13 +260,14 @@ task automatic test_bira_runs_random();
 
     if (mem_status[12]) begin
       tb_check(map_covered(m, found),
-               $sformatf("map %0d: repair %p leaves a failing cell uncovered", map, found));
+               $sformatf("map %0d: repair %s leaves a failing cell uncovered", map,
+                         repair_text(found)));
       repair[m] = found;
       model_repair(m);
     end else begin
       tb_check(found == repair[m],
-               $sformatf("map %0d: repair %p after an unrepairable map, was %p", map, found,
-                         repair[m]));
+               $sformatf("map %0d: repair %s after an unrepairable map, was %s", map,
+                         repair_text(found), repair_text(repair[m])));
     end
     check_repair_outputs(m, $sformatf("map %0d after the BIRA run", map));
 

@@ -9,6 +9,7 @@ longint macro_count;
 longint macro_last_access;
 
 task automatic count_macro_accesses(int m);
+  /*verilator no_inline_task*/
   macro_count = 0;
   macro_last_access = -1;
   macro_count_on = 1'b1;
@@ -24,6 +25,7 @@ task automatic count_macro_accesses(int m);
 endtask
 
 task automatic check_bira_bits(int mask, bit [31:0] expected, string what);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!((mask >> m) & 1)) continue;
@@ -38,6 +40,7 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // BIRA bits of MEM_STATUS
 task automatic test_bira_status_clear();
+  /*verilator no_inline_task*/
   int n;
   n = mem_words(0);
   bring_up();
@@ -81,6 +84,7 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Power commit inside the last element
 task automatic test_commit_last_element();
+  /*verilator no_inline_task*/
   int n;
   int budget;
   bit [31:0] status;
@@ -134,6 +138,7 @@ endtask
 // Byte strobes on MISR_EXP_LO and MISR_EXP_HI
 function automatic bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] data,
                                            bit [3:0] strb);
+  /*verilator no_inline_task*/
   bit [31:0] merged;
   merged = old_value;
   for (int lane = 0; lane < 4; lane++)
@@ -142,6 +147,7 @@ function automatic bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] data
 endfunction
 
 task automatic check_misr_exp_strobes(int m, string name);
+  /*verilator no_inline_task*/
   int unsigned addr;
   bit [31:0] value;
   bit [3:0] strb;
@@ -178,6 +184,7 @@ task automatic check_misr_exp_strobes(int m, string name);
 endtask
 
 task automatic test_misr_exp_strobes();
+  /*verilator no_inline_task*/
   int m;
   m = $urandom_range(NUM_MEMS - 1);
   bring_up();
@@ -188,10 +195,12 @@ endtask
 
 //-------------------------------------------------------------------------------------------------
 function automatic bit is_extra_test(string name);
+  /*verilator no_inline_task*/
   return name inside {"bira_status_clear", "commit_last_element", "misr_exp_strobes"};
 endfunction
 
 task automatic run_extra_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "bira_status_clear": test_bira_status_clear();
     "commit_last_element": test_commit_last_element();

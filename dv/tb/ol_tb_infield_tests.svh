@@ -21,6 +21,7 @@ bit avoid_traffic_stop;
 // checked here instead: every accepted read against the scoreboard, every refusal counted, and
 // every macro access that no accepted transfer explains logged as a test operation.
 task automatic infield_watch(int m);
+  /*verilator no_inline_task*/
   virtual ol_func_if vif;
   bit prev_transfer;
   bit prev_we;
@@ -60,6 +61,7 @@ task automatic infield_watch(int m);
 endtask
 
 task automatic watch_members(int mask);
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) begin
     automatic int k = m;
     if (!((mask >> m) & 1)) continue;
@@ -72,6 +74,7 @@ endtask
 
 // Random traffic on one memory that never touches one word, through the directed queue
 task automatic traffic_avoiding(int m, real load, int avoid);
+  /*verilator no_inline_task*/
   avoid_traffic_stop = 1'b0;
   while (!avoid_traffic_stop) begin
     @(tb_cb);
@@ -87,11 +90,13 @@ task automatic traffic_avoiding(int m, real load, int avoid);
 endtask
 
 function automatic int windows_of(int m);
+  /*verilator no_inline_task*/
   return (mem_words(m) - WINDOW_WORDS) / WINDOW_SLIDE + 1;
 endfunction
 
 // Saves and restores cover every word once each, the elements run over every window
 function automatic longint expected_test_ops(int m, int alg);
+  /*verilator no_inline_task*/
   longint ops;
   ops = 0;
   for (int e = 0; e < program_length(alg); e++) ops += element_ops(alg, e);
@@ -99,6 +104,7 @@ function automatic longint expected_test_ops(int m, int alg);
 endfunction
 
 function automatic int ops_between(int m, longint from_cycle, longint to_cycle);
+  /*verilator no_inline_task*/
   int count;
   count = 0;
   for (int i = 0; i < infield_test_cycles[m].size(); i++)
@@ -107,6 +113,7 @@ function automatic int ops_between(int m, longint from_cycle, longint to_cycle);
 endfunction
 
 task automatic check_no_refusals(int mask);
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++)
     if (((mask >> m) & 1) && infield_refused[m] != 0)
       tb_fail($sformatf("memory %0d: %0d functional requests refused while in service", m,
@@ -118,6 +125,7 @@ endtask
 
 // In-field addressing is column-fast whatever MODE selects, so the address mode is random
 task automatic set_infield_group(int group);
+  /*verilator no_inline_task*/
   int addr_mode;
   addr_mode = $urandom_range(1);
   reg_write(ra("MODE"), (group << MODE_INFIELD_GROUP_SHIFT) | (addr_mode ? MODE_ROW_FAST : 0));
@@ -128,6 +136,7 @@ task automatic set_infield_group(int group);
 endtask
 
 function automatic void predict_infield();
+  /*verilator no_inline_task*/
   expect_first_valid = 1'b0;
   expect_first_mem = 0;
   expect_any_fail = 1'b0;
@@ -166,12 +175,14 @@ function automatic void predict_infield();
 endfunction
 
 task automatic start_infield();
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) infield_test_cycles[m].delete();
   reg_write(ra("CMD"), CMD_RUN_INFIELD);
   last_cmd_cycle = apb.last_cycle;
 endtask
 
 task automatic run_infield();
+  /*verilator no_inline_task*/
   predict_infield();
   clear_irq();
   start_infield();
@@ -184,6 +195,7 @@ endtask
 
 // An aborted run: no record, no fail, the memory stays in service
 function automatic void expect_aborted(int m);
+  /*verilator no_inline_task*/
   expect_verdict[m] = VERDICT_ABORTED;
   expect_result[m] = '{default: 0};
   expect_state[m] = STATE_SERVICE;
@@ -192,6 +204,7 @@ function automatic void expect_aborted(int m);
 endfunction
 
 task automatic wait_window_open(int m);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   int polls;
   select_mem(m);
@@ -205,6 +218,7 @@ task automatic wait_window_open(int m);
 endtask
 
 task automatic check_service_state(int m, string what);
+  /*verilator no_inline_task*/
   select_mem(m);
   reg_expect(ra("MEM_STATUS"), STATE_SERVICE << MEMST_STATE_SHIFT, 32'h70, what);
 endtask
@@ -213,6 +227,7 @@ endtask
 // Tests
 
 task automatic test_infield_cm_time();
+  /*verilator no_inline_task*/
   longint expected_ops;
   bring_up();
   watch_members(1);
@@ -243,6 +258,7 @@ endtask
 
 // sa0 at word 0x123 bit 7 of memory 0, a word the traffic leaves alone
 task automatic test_infield_fault();
+  /*verilator no_inline_task*/
   int fault_addr;
   fault_addr = 'h123;
   bring_up();
@@ -270,6 +286,7 @@ task automatic test_infield_fault();
 endtask
 
 task automatic test_infield_abort();
+  /*verilator no_inline_task*/
   int m;
   longint abort_cycle;
   bit [31:0] status;
@@ -310,6 +327,7 @@ task automatic test_infield_abort();
 endtask
 
 task automatic test_infield_rst_ctrl();
+  /*verilator no_inline_task*/
   int m;
   longint fall_cycle;
   int restores;
@@ -358,6 +376,7 @@ task automatic test_infield_rst_ctrl();
 endtask
 
 task automatic test_infield_memrst();
+  /*verilator no_inline_task*/
   int m;
   longint unsigned data[8];
   int addrs[8];
@@ -415,6 +434,7 @@ endtask
 
 // Memory 5 is heavier than the budget, the other members fit one at a time
 task automatic test_infield_group_budget();
+  /*verilator no_inline_task*/
   int members[5] = '{1, 5, 7, 11, 14};
   int weights[5] = '{3, 9, 6, 2, 4};
   int member_mask;
@@ -478,6 +498,7 @@ task automatic test_infield_group_budget();
 endtask
 
 task automatic run_infield_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "infield_cm_time": test_infield_cm_time();
     "infield_fault": test_infield_fault();

@@ -2,22 +2,27 @@
 
 // Geometry
 function automatic int mem_words(int m);
+  /*verilator no_inline_task*/
   return 1 << GEOM[m].addr_bits;
 endfunction
 
 function automatic int mem_width(int m);
+  /*verilator no_inline_task*/
   return int'(GEOM[m].data_width);
 endfunction
 
 function automatic int mem_col_bits(int m);
+  /*verilator no_inline_task*/
   return int'(GEOM[m].col_bits);
 endfunction
 
 function automatic int mem_addr_bits(int m);
+  /*verilator no_inline_task*/
   return int'(GEOM[m].addr_bits);
 endfunction
 
 function automatic int all_mems_mask();
+  /*verilator no_inline_task*/
   return (NUM_MEMS >= 32) ? -1 : ((1 << NUM_MEMS) - 1);
 endfunction
 
@@ -59,6 +64,7 @@ longint last_cmd_cycle;
 int unsigned reg_map[string];
 
 function automatic int unsigned ra(string name);
+  /*verilator no_inline_task*/
   if (!reg_map.exists(name)) begin
     tb_fail($sformatf("register %s is not in the register map", name));
     return 12'hFFC;
@@ -67,10 +73,12 @@ function automatic int unsigned ra(string name);
 endfunction
 
 function automatic int unsigned ra_mem_cfg(int m);
+  /*verilator no_inline_task*/
   return ra($sformatf("MEM_CFG(%0d)", m));
 endfunction
 
 function automatic int unsigned ra_ucode(int bank, int element);
+  /*verilator no_inline_task*/
   return ra($sformatf("UCODE%0d(%0d)", bank, element));
 endfunction
 
@@ -85,6 +93,7 @@ localparam string REG_NAMES[NUM_REG_NAMES] = '{
 
 // Address map from the model. Every name must be known and every address aligned and distinct.
 function automatic void load_register_map();
+  /*verilator no_inline_task*/
   string names[$];
   int unsigned seen[int unsigned];
   foreach (REG_NAMES[i]) names.push_back(REG_NAMES[i]);
@@ -120,6 +129,7 @@ end
 // Register access over APB
 task automatic reg_write(int unsigned addr, bit [31:0] data, bit expect_err = 1'b0,
                          bit [3:0] strb = 4'hF);
+  /*verilator no_inline_task*/
   bit [31:0] rdata;
   bit err;
   apb.access(1'b1, 12'(addr), data, strb, rdata, err);
@@ -129,6 +139,7 @@ task automatic reg_write(int unsigned addr, bit [31:0] data, bit expect_err = 1'
 endtask
 
 task automatic reg_read(int unsigned addr, output bit [31:0] data, input bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   bit err;
   apb.access(1'b0, 12'(addr), 32'h0, 4'h0, data, err);
   if (err != expect_err)
@@ -137,6 +148,7 @@ endtask
 
 task automatic reg_expect(int unsigned addr, bit [31:0] expected, bit [31:0] mask,
                           string what);
+  /*verilator no_inline_task*/
   bit [31:0] data;
   reg_read(addr, data);
   if (((data ^ expected) & mask) != 0)
@@ -168,10 +180,20 @@ typedef struct {
 tb_cfg_t shadow_cfg;
 tb_cfg_t active_cfg;
 tb_repair_t repair[MAX_MEMS];
+
+// Repairs are printed field by field, because the coverage build cannot format an unpacked
+// struct with %p.
+function automatic string repair_text(tb_repair_t rep);
+  /*verilator no_inline_task*/
+  return $sformatf("rows %b/0x%0h %b/0x%0h io %b/%0d", rep.row0_en, rep.row0, rep.row1_en,
+                   rep.row1, rep.io_en, rep.io);
+endfunction
+
 int ucode[2][NUM_ELEMS];
 longint unsigned misr_exp[MAX_MEMS];
 
 function automatic void reset_cfg_mirror();
+  /*verilator no_inline_task*/
   shadow_cfg.budget = BUDGET_RESET;
   foreach (shadow_cfg.weight[m]) begin
     shadow_cfg.weight[m] = 0;
@@ -187,11 +209,13 @@ function automatic void reset_cfg_mirror();
 endfunction
 
 task automatic set_budget(int budget, bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   reg_write(ra("BUDGET"), budget, expect_err);
   if (!expect_err) shadow_cfg.budget = budget & 8'hFF;
 endtask
 
 task automatic set_mem_cfg(int m, int weight, int group, bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   reg_write(ra_mem_cfg(m), (group << MEMCFG_GROUP_SHIFT) | weight, expect_err);
   if (!expect_err) begin
     shadow_cfg.weight[m] = weight & 4'hF;
@@ -201,6 +225,7 @@ endtask
 
 task automatic set_alg(int select, int background = 0, int either_down = 0,
                        bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   reg_write(ra("ALG"), select | (background << ALG_BG_SHIFT) |
                        (either_down ? ALG_EITHER_DOWN : 0), expect_err);
   if (!expect_err) begin
@@ -211,27 +236,32 @@ task automatic set_alg(int select, int background = 0, int either_down = 0,
 endtask
 
 task automatic set_ret_delay(int cycles);
+  /*verilator no_inline_task*/
   reg_write(ra("RET_DELAY"), cycles);
   shadow_cfg.ret_delay = cycles;
 endtask
 
 task automatic set_mode(int addr_mode, bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   reg_write(ra("MODE"), addr_mode ? MODE_ROW_FAST : 0, expect_err);
   if (!expect_err) shadow_cfg.addr_mode = addr_mode;
 endtask
 
 // A commit with no run active applies at once
 task automatic commit_idle();
+  /*verilator no_inline_task*/
   reg_write(ra("CMD"), CMD_COMMIT);
   active_cfg = shadow_cfg;
 endtask
 
 // Only memory m in group 1, every other memory in group 0 with weight 1
 task automatic isolate(int m, int group = 1, int weight = 1);
+  /*verilator no_inline_task*/
   for (int k = 0; k < NUM_MEMS; k++) set_mem_cfg(k, (k == m) ? weight : 1, (k == m) ? group : 0);
 endtask
 
 task automatic write_ucode(int bank, int element, int word, bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   reg_write(ra_ucode(bank, element), word, expect_err);
   if (!expect_err) begin
     ucode[bank][element] = word & 16'h1FFF;
@@ -240,10 +270,12 @@ task automatic write_ucode(int bank, int element, int word, bit expect_err = 1'b
 endtask
 
 task automatic load_program(int bank, int words[$]);
+  /*verilator no_inline_task*/
   for (int e = 0; e < NUM_ELEMS; e++) write_ucode(bank, e, (e < words.size()) ? words[e] : 0);
 endtask
 
 function automatic int uc_word(int order, int ops[$], bit last);
+  /*verilator no_inline_task*/
   int word;
   word = order | ((ops.size() - 1) << UC_COUNT_SHIFT) | (last ? UC_LAST : 0);
   foreach (ops[k]) word |= ops[k] << (5 + 2 * k);
@@ -258,17 +290,20 @@ localparam int OP_R1 = 3;
 
 // Repair
 function automatic void model_repair(int m);
+  /*verilator no_inline_task*/
   olm_set_repair(m, repair[m].row0_en, repair[m].row0, repair[m].row1_en, repair[m].row1,
                  repair[m].io_en, repair[m].io);
 endfunction
 
 function automatic bit [31:0] fuse_w0(tb_repair_t rep);
+  /*verilator no_inline_task*/
   return 32'(rep.row0 & 12'hFFF) | (rep.row0_en ? FUSE_ROW0_EN : 0) |
          (32'(rep.row1 & 12'hFFF) << FUSE_ROW1_SHIFT) | (rep.row1_en ? FUSE_ROW1_EN : 0) |
          (32'(rep.io & 6'h3F) << FUSE_IO_SHIFT);
 endfunction
 
 function automatic bit [31:0] fuse_w1(tb_repair_t rep);
+  /*verilator no_inline_task*/
   bit [31:0] word0;
   bit [31:0] word1;
   word0 = fuse_w0(rep);
@@ -280,16 +315,19 @@ endfunction
 
 // Faults and contents
 task automatic load_faults(string path);
+  /*verilator no_inline_task*/
   if (olm_load_faults(path) < 0) tb_fail($sformatf("model refused the fault list %s", path));
   for (int m = 0; m < NUM_MEMS; m++) macro_command(m, MACRO_LOAD, 0, 0, path);
 endtask
 
 task automatic clear_faults();
+  /*verilator no_inline_task*/
   olm_clear_faults();
   for (int m = 0; m < NUM_MEMS; m++) macro_command(m, MACRO_CLEAR);
 endtask
 
 task automatic preload_all();
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) begin
     for (int addr = 0; addr < mem_words(m); addr++) begin
       longint unsigned data;
@@ -303,6 +341,7 @@ endtask
 
 // Contents placed by the testbench, not through the DUT
 task automatic preload_word(int m, int addr, longint unsigned data);
+  /*verilator no_inline_task*/
   data &= width_mask(mem_width(m));
   scoreboards[m].preload(addr, data);
   olm_poke(m, addr, data);
@@ -311,24 +350,29 @@ endtask
 
 // Functional traffic
 task automatic set_traffic(int m, real load, real write_share = 0.5);
+  /*verilator no_inline_task*/
   traffic[m].set_load(load, write_share);
 endtask
 
 task automatic stop_traffic();
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) traffic[m].set_load(0.0);
   repeat (2) @(tb_cb);
 endtask
 
 task automatic traffic_except(int skip_mask, real load);
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++)
     traffic[m].set_load(((skip_mask >> m) & 1) ? 0.0 : load);
 endtask
 
 task automatic wait_check_enable(bit enable);
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) traffic[m].check_wait = enable;
 endtask
 
 task automatic wait_cycles(int cycles);
+  /*verilator no_inline_task*/
   repeat (cycles) @(tb_cb);
 endtask
 
@@ -350,6 +394,7 @@ endtask
 // func_ready_o is low from the moment mem_rst_ni falls, and once high after the release it stays
 // high, since a collar that has reloaded its repair has no reason to drop it again
 task automatic watch_ready_through_mem_rst();
+  /*verilator no_inline_task*/
   bit was_high[NUM_MEMS];
   int stable;
   longint deadline;
@@ -375,6 +420,7 @@ endtask
 
 // A collar reset alone: functional data is void afterwards and every collar returns to service
 task automatic pulse_mem_rst(int low_cycles);
+  /*verilator no_inline_task*/
   wait_check_enable(1'b0);
   assert_at_random_phase(mem_rst_n);
   fork
@@ -395,6 +441,7 @@ endtask
 
 // pready_o rises within 6 cycles of the release and, the controller being out of reset, stays up
 task automatic check_pready_rise();
+  /*verilator no_inline_task*/
   int edges;
   edges = 0;
   do begin
@@ -415,6 +462,7 @@ task automatic check_pready_rise();
 endtask
 
 task automatic wait_all_ready(longint from_cycle, int bound = 2048);
+  /*verilator no_inline_task*/
   longint deadline;
   deadline = from_cycle + bound;
   while (tb_cb.func_ready !== {NUM_MEMS{1'b1}}) begin
@@ -429,6 +477,7 @@ endtask
 
 // order: 0 rst_ni first, 1 mem_rst_ni first, 2 both in one cycle
 task automatic power_up(int order = -1);
+  /*verilator no_inline_task*/
   if (order < 0) order = $urandom_range(2);
   wait_check_enable(1'b0);
   if (rst_n || mem_rst_n) begin
@@ -470,6 +519,7 @@ endtask
 bit fuse_bad[MAX_MEMS];
 
 task automatic set_fuse_record(int m, tb_repair_t rep, bit valid_record = 1'b1);
+  /*verilator no_inline_task*/
   int word0;
   int word1;
   word0 = olm_fuse_word(0, valid_record, rep.row0_en, rep.row0, rep.row1_en, rep.row1, rep.io_en,
@@ -489,6 +539,7 @@ endtask
 
 // Words behind a spare that was never written are unknown to the scoreboard
 function automatic void forget_repaired(int m);
+  /*verilator no_inline_task*/
   if (repair[m].row0_en) scoreboards[m].forget_row(repair[m].row0, mem_col_bits(m));
   if (repair[m].row1_en) scoreboards[m].forget_row(repair[m].row1, mem_col_bits(m));
   if (repair[m].io_en && repair[m].io < mem_width(m)) scoreboards[m].forget_bit(repair[m].io);
@@ -496,6 +547,7 @@ endfunction
 
 // Setup shared by every test
 task automatic tb_setup();
+  /*verilator no_inline_task*/
   tck_period = TCK_PERIOD_MIN + $urandom_range(1, 400) * 1ps;
   tck_phase = $urandom_range(0, 62_000) * 1ps;
   tck_running = 1'b1;
@@ -541,11 +593,13 @@ endtask
 
 // Power-up with empty fuse records, interrupts on and the ID checked
 task automatic bring_up();
+  /*verilator no_inline_task*/
   power_up();
   finish_bring_up();
 endtask
 
 task automatic finish_bring_up();
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) forget_repaired(m);
   reg_expect(ra("ID"), ID_VALUE, 32'hFFFF_FFFF, "ID");
   reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
@@ -554,6 +608,7 @@ endtask
 
 // The retention pass of the specification: write, pause, read, for each polarity
 function automatic int retention_word(int element);
+  /*verilator no_inline_task*/
   case (element)
     0: return uc_word(UC_ORDER_EITHER, '{OP_W0}, 1'b0);
     1: return uc_word(UC_ORDER_EITHER, '{OP_R0}, 1'b0);
@@ -564,6 +619,7 @@ function automatic int retention_word(int element);
 endfunction
 
 function automatic int element_word(int alg, int element);
+  /*verilator no_inline_task*/
   if (alg == ALG_ROM) return (element < 6) ? MARCH_CM_WORDS[element] : 0;
   if (alg == ALG_RAM0) return ucode[0][element];
   if (alg == ALG_RAM1) return ucode[1][element];
@@ -571,16 +627,19 @@ function automatic int element_word(int alg, int element);
 endfunction
 
 function automatic int element_ops(int alg, int element);
+  /*verilator no_inline_task*/
   return ((element_word(alg, element) >> UC_COUNT_SHIFT) & 3) + 1;
 endfunction
 
 function automatic int program_length(int alg);
+  /*verilator no_inline_task*/
   for (int e = 0; e < NUM_ELEMS; e++)
     if (element_word(alg, e) & UC_LAST) return e + 1;
   return NUM_ELEMS;
 endfunction
 
 function automatic bit element_descending(int alg, int element, int either_down);
+  /*verilator no_inline_task*/
   int order;
   order = element_word(alg, element) & 3;
   if (order == UC_ORDER_EITHER) return either_down != 0;
@@ -588,6 +647,7 @@ function automatic bit element_descending(int alg, int element, int either_down)
 endfunction
 
 function automatic int index_of_addr(int m, int addr, int addr_mode);
+  /*verilator no_inline_task*/
   int row;
   int col;
   if (!addr_mode) return addr;
@@ -599,6 +659,7 @@ endfunction
 // Issue order of an operation in a lockstep batch sized for batch_words
 function automatic longint issue_key(int m, int element, int addr, int step, int batch_words,
                                      tb_cfg_t cfg);
+  /*verilator no_inline_task*/
   int index;
   int position;
   index = index_of_addr(m, addr, cfg.addr_mode);
@@ -634,6 +695,7 @@ function automatic void plan_batches(int group, bit log_on, ref int batches[$],
 endfunction
 
 function automatic int batch_words(int mask);
+  /*verilator no_inline_task*/
   int words;
   words = 0;
   for (int m = 0; m < NUM_MEMS; m++)
@@ -642,6 +704,7 @@ function automatic int batch_words(int mask);
 endfunction
 
 function automatic longint program_cycles(int alg, int words);
+  /*verilator no_inline_task*/
   longint cycles;
   cycles = 0;
   for (int e = 0; e < program_length(alg); e++) cycles += element_ops(alg, e) * words;
@@ -651,6 +714,7 @@ endfunction
 // One batch through the model; results go to expect_result and expect_log. With merge set the
 // batch continues an earlier program of the same batch, as the retention option does.
 function automatic void model_batch(int mask, int opts, tb_cfg_t cfg, bit merge = 1'b0);
+  /*verilator no_inline_task*/
   bit misr_mode;
   bit log_on;
   int status;
@@ -722,6 +786,7 @@ function automatic void model_batch(int mask, int opts, tb_cfg_t cfg, bit merge 
 endfunction
 
 function automatic void predict_prod(int group, int opts);
+  /*verilator no_inline_task*/
   int skipped_mask;
   expect_log.delete();
   expect_first_valid = 1'b0;
@@ -752,18 +817,21 @@ function automatic void predict_prod(int group, int opts);
 endfunction
 
 task automatic clear_irq();
+  /*verilator no_inline_task*/
   reg_write(ra("IRQ_STATUS"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
   @(tb_cb);
   irq_done_rise = -1;
 endtask
 
 task automatic start_prod(int group, int opts);
+  /*verilator no_inline_task*/
   reg_write(ra("CMD"), CMD_RUN_PROD | (group << CMD_GROUP_SHIFT) | opts);
   last_cmd_cycle = apb.last_cycle;
 endtask
 
 // FIFO entries as software pops them
 task automatic pop_one(output bit valid);
+  /*verilator no_inline_task*/
   bit [31:0] entry;
   bit [31:0] mask_lo;
   bit [31:0] mask_hi;
@@ -785,6 +853,7 @@ task automatic pop_one(output bit valid);
 endtask
 
 task automatic wait_done(longint budget);
+  /*verilator no_inline_task*/
   longint deadline;
   deadline = cycle_now() + budget;
   while (irq_done_rise < 0) begin
@@ -798,6 +867,7 @@ endtask
 
 // Pops while the run goes on, pop_gap cycles apart, then drains the FIFO
 task automatic wait_done_popping(longint budget, int pop_gap);
+  /*verilator no_inline_task*/
   longint deadline;
   bit valid;
   deadline = cycle_now() + budget;
@@ -813,6 +883,7 @@ task automatic wait_done_popping(longint budget, int pop_gap);
 endtask
 
 task automatic check_log();
+  /*verilator no_inline_task*/
   if (popped_log.size() != expect_log.size())
     tb_fail($sformatf("fail log has %0d entries, model %0d", popped_log.size(),
                       expect_log.size()));
@@ -832,6 +903,7 @@ task automatic check_log();
 endtask
 
 task automatic check_verdicts();
+  /*verilator no_inline_task*/
   bit [31:0] low;
   bit [31:0] high;
   reg_read(ra("VERDICT_LO"), low);
@@ -847,10 +919,12 @@ task automatic check_verdicts();
 endtask
 
 task automatic select_mem(int m);
+  /*verilator no_inline_task*/
   reg_write(ra("MEM_SEL"), m);
 endtask
 
 task automatic check_mem_view(int m, bit check_record, bit check_misr);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   bit [31:0] info;
   bit [31:0] low;
@@ -907,6 +981,7 @@ task automatic check_mem_view(int m, bit check_record, bit check_misr);
 endtask
 
 task automatic check_run(int opts);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   bit [31:0] irq_status;
   reg_read(ra("IRQ_STATUS"), irq_status);
@@ -935,6 +1010,7 @@ endtask
 
 // A run on the active configuration, with model prediction, timing and result checks
 task automatic run_prod(int group, int opts = 0, int pop_gap = 0);
+  /*verilator no_inline_task*/
   predict_prod(group, opts);
   popped_log.delete();
   clear_irq();
@@ -951,6 +1027,7 @@ task automatic run_prod(int group, int opts = 0, int pop_gap = 0);
 endtask
 
 task automatic release_mems(int mask);
+  /*verilator no_inline_task*/
   reg_write(ra("RELEASE"), mask);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!((mask >> m) & 1) || expect_state[m] != STATE_DIRTY) continue;
@@ -960,6 +1037,7 @@ task automatic release_mems(int mask);
 endtask
 
 function automatic int group_mask(int group);
+  /*verilator no_inline_task*/
   int mask;
   mask = 0;
   for (int m = 0; m < NUM_MEMS; m++) if (active_cfg.group[m] == group) mask |= 1 << m;
@@ -968,6 +1046,7 @@ endfunction
 
 // Our field constants against what the model exposes: the ROM program and the fuse record
 function automatic void check_model_constants();
+  /*verilator no_inline_task*/
   int expected_rom[6];
   expected_rom[0] = uc_word(UC_ORDER_EITHER, '{OP_W0}, 1'b0);
   expected_rom[1] = uc_word(UC_ORDER_UP, '{OP_R0, OP_W1}, 1'b0);
@@ -997,6 +1076,6 @@ function automatic void check_model_constants();
         fuse_w0(rep) ||
         olm_fuse_word(1, 1, rep.row0_en, rep.row0, rep.row1_en, rep.row1, rep.io_en, rep.io) !=
         fuse_w1(rep))
-      tb_fail($sformatf("fuse record fields differ from the model for %p", rep));
+      tb_fail({"fuse record fields differ from the model for ", repair_text(rep)});
   end
 endfunction

@@ -166,6 +166,7 @@ package ol_tb_pkg;
 
   // Cycle of the latest rising edge of clk_i, from the simulation time
   function automatic longint cycle_now();
+    /*verilator no_inline_task*/
     realtime since_first;
     since_first = $realtime - CLK_LOW;
     if (since_first < 0) return 0;
@@ -176,6 +177,7 @@ package ol_tb_pkg;
   int unsigned fail_count;
 
   function automatic void tb_fail(string reason);
+    /*verilator no_inline_task*/
     fail_count++;
     $display("TEST FAILED: %s (time %0t, cycle %0d)", reason, $realtime, cycle_now());
     $error("%s", reason);
@@ -186,18 +188,22 @@ package ol_tb_pkg;
   endfunction
 
   function automatic void tb_check(bit condition, string reason);
+    /*verilator no_inline_task*/
     if (!condition) tb_fail(reason);
   endfunction
 
   function automatic longint unsigned width_mask(int width);
+    /*verilator no_inline_task*/
     return (width >= 64) ? 64'hFFFF_FFFF_FFFF_FFFF : ((64'd1 << width) - 1);
   endfunction
 
   function automatic bit chance(real probability);
+    /*verilator no_inline_task*/
     return real'($urandom_range(999_999)) < probability * 1.0e6;
   endfunction
 
   function automatic longint unsigned random_word(int width);
+    /*verilator no_inline_task*/
     return {$urandom, $urandom} & width_mask(width);
   endfunction
 

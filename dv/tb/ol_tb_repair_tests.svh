@@ -43,6 +43,7 @@ int expect_reruns[MAX_MEMS];
 
 function automatic void model_func_write(int m, int addr, longint unsigned data,
                                          longint unsigned mask);
+  /*verilator no_inline_task*/
   mask &= width_mask(mem_width(m));
   olm_write(m, addr, data, mask);
   known_bits[m][addr] |= mask;
@@ -54,6 +55,7 @@ function automatic void model_func_write(int m, int addr, longint unsigned data,
 endfunction
 
 function automatic void model_func_read(int m, int addr, longint unsigned data);
+  /*verilator no_inline_task*/
   longint unsigned expected;
   longint unsigned care;
   expected = olm_read(m, addr);
@@ -71,6 +73,7 @@ function automatic void model_func_read(int m, int addr, longint unsigned data);
 endfunction
 
 task automatic model_watch(int m);
+  /*verilator no_inline_task*/
   virtual ol_func_if vif;
   bit prev_transfer;
   bit prev_we;
@@ -134,6 +137,7 @@ endtask
 
 // The macro contents are the preload, which the model holds as well
 task automatic start_model_watch(int m);
+  /*verilator no_inline_task*/
   known_bits[m] = new[mem_words(m)];
   no_write[m] = new[mem_words(m)];
   moving[m] = new[mem_words(m)];
@@ -148,12 +152,14 @@ task automatic start_model_watch(int m);
 endtask
 
 function automatic void mark_fault_words(int m);
+  /*verilator no_inline_task*/
   for (int addr = 0; addr < mem_words(m); addr++)
     if (olm_fault_word(m, addr)) no_write[m][addr] = 1'b1;
 endfunction
 
 // Random traffic whose writes keep off the fault words, through the directed queue
 task automatic rule_traffic(int m, real load);
+  /*verilator no_inline_task*/
   rule_stop[m] = 1'b0;
   while (!rule_stop[m]) begin
     @(tb_cb);
@@ -169,6 +175,7 @@ task automatic rule_traffic(int m, real load);
 endtask
 
 task automatic start_rule_traffic(int m, real load);
+  /*verilator no_inline_task*/
   automatic int k = m;
   set_traffic(m, 0.0);
   fork
@@ -178,6 +185,7 @@ task automatic start_rule_traffic(int m, real load);
 endtask
 
 task automatic drain_traffic(int m);
+  /*verilator no_inline_task*/
   rule_hold[m] = 1'b1;
   set_traffic(m, 0.0);
   while (traffic[m].directed.size() != 0 || traffic[m].pending) @(tb_cb);
@@ -185,6 +193,7 @@ task automatic drain_traffic(int m);
 endtask
 
 task automatic stop_rule_traffic();
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) begin
     rule_stop[m] = 1'b1;
     drain_traffic(m);
@@ -205,6 +214,7 @@ function automatic void begin_moves(int m, ref longint unsigned previous[]);
 endfunction
 
 function automatic void end_moves(int m);
+  /*verilator no_inline_task*/
   for (int a = 0; a < moving[m].size(); a++) moving[m][a] = 1'b0;
 endfunction
 
@@ -215,6 +225,7 @@ endfunction
 
 // Every word of a row read back once the traffic is quiet
 task automatic check_row_reads(int m, int row);
+  /*verilator no_inline_task*/
   for (int c = 0; c < (1 << mem_col_bits(m)); c++) begin
     bit err;
     longint unsigned rdata;
@@ -229,16 +240,19 @@ endtask
 // Soft repair runs
 
 task automatic set_soft_repair(bit enable);
+  /*verilator no_inline_task*/
   reg_write(ra("SOFT_REPAIR"), enable);
   soft_enable = enable;
 endtask
 
 function automatic void load_model_repair(int m);
+  /*verilator no_inline_task*/
   repair[m] = decode_repair(olm_repair_word(m, 0), olm_repair_word(m, 1));
 endfunction
 
 // One member in the in-field group, predicted with soft repair as SOFT_REPAIR stands
 function automatic void predict_soft(int m);
+  /*verilator no_inline_task*/
   longint unsigned previous[];
   predict_infield();
   snapshot(m, previous);
@@ -265,6 +279,7 @@ function automatic void predict_soft(int m);
 endfunction
 
 function automatic longint window_program_ops(int alg);
+  /*verilator no_inline_task*/
   longint ops;
   ops = 0;
   for (int e = 0; e < program_length(alg); e++) ops += element_ops(alg, e);
@@ -272,6 +287,7 @@ function automatic longint window_program_ops(int alg);
 endfunction
 
 task automatic check_soft_view(int m, string what);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   bit [31:0] irq_status;
   select_mem(m);
@@ -288,6 +304,7 @@ task automatic check_soft_view(int m, string what);
 endtask
 
 task automatic start_soft_walk();
+  /*verilator no_inline_task*/
   for (int k = 0; k < NUM_MEMS; k++) begin
     test_op_addrs[k].delete();
     test_op_write[k].delete();
@@ -298,6 +315,7 @@ endtask
 
 // An in-field run of memory m with traffic held for the prediction
 task automatic run_soft(int m);
+  /*verilator no_inline_task*/
   drain_traffic(m);
   predict_soft(m);
   clear_irq();
@@ -314,6 +332,7 @@ task automatic run_soft(int m);
 endtask
 
 function automatic void expect_ops(int m, longint extra, string what);
+  /*verilator no_inline_task*/
   longint expected;
   expected = expected_test_ops(m, active_cfg.alg) + extra;
   tb_check(infield_test_cycles[m].size() == expected,
@@ -323,6 +342,7 @@ endfunction
 
 // An abort after a failing compare: the verdict is aborted and the first-fail record stays
 function automatic void expect_aborted_after_fail(int m);
+  /*verilator no_inline_task*/
   tb_result_t result;
   result = expect_result[m];
   expect_aborted(m);
@@ -333,6 +353,7 @@ endfunction
 
 // Common start: memory m alone in the in-field group under traffic, checked by the model
 task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5, int also = -1);
+  /*verilator no_inline_task*/
   bring_up();
   if (faults != "") load_faults(case_path(faults));
   start_model_watch(m);
@@ -349,6 +370,7 @@ task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5, 
 endtask
 
 function automatic int watched_mask();
+  /*verilator no_inline_task*/
   int mask;
   mask = 0;
   for (int k = 0; k < NUM_MEMS; k++) if (model_watched[k]) mask |= 1 << k;
@@ -356,6 +378,7 @@ function automatic int watched_mask();
 endfunction
 
 task automatic finish_soft_test(int m);
+  /*verilator no_inline_task*/
   stop_rule_traffic();
   check_no_refusals(1 << m);
   $display("memory %0d: %0d reads checked by the model", m, model_reads[m]);
@@ -372,6 +395,7 @@ endtask
 // Tests
 
 task automatic test_infield_soft_repair();
+  /*verilator no_inline_task*/
   soft_bring_up(0, "soft_two_rows", 1'b1);
   run_soft(0);
   tb_check(expect_verdict[0] == VERDICT_FAIL && expect_soft[0] == MEMST_SOFT_REPAIRED &&
@@ -394,6 +418,7 @@ task automatic test_infield_soft_repair();
 endtask
 
 task automatic test_infield_soft_repair_exhausted();
+  /*verilator no_inline_task*/
   set_fuse_record(0, '{row0_en: 1'b1, row0: 12'h010, row1_en: 1'b1, row1: 12'h020, io_en: 1'b0,
                        io: 0});
   soft_bring_up(0, "sa1", 1'b1);
@@ -407,6 +432,7 @@ task automatic test_infield_soft_repair_exhausted();
 endtask
 
 task automatic test_infield_soft_repair_spare_fail();
+  /*verilator no_inline_task*/
   soft_bring_up(0, "soft_spare_fail", 1'b1);
   run_soft(0);
   tb_check(expect_soft[0] == (MEMST_SOFT_REPAIRED | MEMST_SOFT_EXHAUSTED) &&
@@ -420,6 +446,7 @@ endtask
 
 // A fuse repair in entry 0 onto a defective spare row: the fail in the spare takes no spare
 task automatic test_infield_soft_repair_in_spare();
+  /*verilator no_inline_task*/
   set_fuse_record(0, '{row0_en: 1'b1, row0: 12'h010, row1_en: 1'b0, row1: 0, io_en: 1'b0,
                        io: 0});
   soft_bring_up(0, "spare_row", 1'b1);
@@ -434,6 +461,7 @@ endtask
 
 // A fuse repair in entry 0, then rst_ni alone: the soft repair must take entry 1
 task automatic test_infield_soft_repair_after_rst();
+  /*verilator no_inline_task*/
   tb_repair_t fuse;
   fuse = '{row0_en: 1'b1, row0: 12'h123, row1_en: 1'b0, row1: 0, io_en: 1'b0, io: 0};
   set_fuse_record(0, fuse);
@@ -463,11 +491,12 @@ task automatic test_infield_soft_repair_after_rst();
   set_infield_group(1);
   run_soft(0);
   tb_check(repair[0].row0_en && repair[0].row0 == 12'h123 && repair[0].row1_en &&
-           repair[0].row1 == 12'h297, $sformatf("model repair %p", repair[0]));
+           repair[0].row1 == 12'h297, {"model repair ", repair_text(repair[0])});
   finish_soft_test(0);
 endtask
 
 task automatic test_infield_window_edge_soft_repair();
+  /*verilator no_inline_task*/
   soft_bring_up(0, "window_edge", 1'b1);
   run_soft(0);
   tb_check(expect_result[0].ff_element == 5 && expect_result[0].ff_addr == 12'h403 &&
@@ -480,6 +509,7 @@ endtask
 
 // ALG.select = 3 runs the retention program in each window without its pauses
 task automatic test_infield_retention_select();
+  /*verilator no_inline_task*/
   soft_bring_up(0, "retention", 1'b1);
   load_faults(case_path("sa1"));
   mark_fault_words(0);
@@ -502,6 +532,7 @@ task automatic test_infield_retention_select();
 endtask
 
 task automatic test_infield_cm_time_soft(bit with_fault);
+  /*verilator no_inline_task*/
   soft_bring_up(0, with_fault ? "sa1" : "", 1'b1);
   traffic[0].max_wait = 0;
   run_soft(0);
@@ -521,6 +552,7 @@ endtask
 // Software repair in service
 
 function automatic int ops_in_row(int m, int row, int from);
+  /*verilator no_inline_task*/
   int count;
   count = 0;
   for (int i = from; i < test_op_addrs[m].size(); i++)
@@ -531,6 +563,7 @@ endfunction
 // The model applies the request at once, and words it moves may read their old value until the
 // hardware has moved them
 task automatic sw_repair_request(int m, int row, output int entry);
+  /*verilator no_inline_task*/
   longint unsigned previous[];
   drain_traffic(m);
   snapshot(m, previous);
@@ -543,11 +576,13 @@ task automatic sw_repair_request(int m, int row, output int entry);
 endtask
 
 task automatic sw_repair_free(int m, int row, output int entry);
+  /*verilator no_inline_task*/
   sw_repair_request(m, row, entry);
   wait_swrep_done(m, row, entry);
 endtask
 
 task automatic wait_swrep_done(int m, int row, int entry);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   wait_swrep_settled();
   reg_read(ra("STATUS"), status);
@@ -564,10 +599,12 @@ task automatic wait_swrep_done(int m, int row, int entry);
 endtask
 
 task automatic expect_swrep_status(int code, string what);
+  /*verilator no_inline_task*/
   reg_expect(ra("STATUS"), code << STATUS_SWREP_SHIFT, 3 << STATUS_SWREP_SHIFT, what);
 endtask
 
 task automatic expect_repair_irq(bit value, string what);
+  /*verilator no_inline_task*/
   bit [31:0] irq_status;
   reg_read(ra("IRQ_STATUS"), irq_status);
   tb_check(irq_status[2] == value && tb_cb.irq_repair === value,
@@ -577,6 +614,7 @@ endtask
 // Restore writes of a row from operation index on. With the solid background an element writes
 // all zeros or all ones, so a write of other data is a restore.
 function automatic int restores_in_row(int m, int row, int from);
+  /*verilator no_inline_task*/
   int count;
   count = 0;
   for (int i = from; i < test_op_addrs[m].size(); i++)
@@ -587,6 +625,7 @@ function automatic int restores_in_row(int m, int row, int from);
 endfunction
 
 task automatic test_sw_repair_in_service();
+  /*verilator no_inline_task*/
   int m;
   int other;
   int row;
@@ -664,6 +703,7 @@ endtask
 
 // A free-row repair of a row that the live window holds: no repair window, no rerun
 task automatic test_sw_repair_live_window();
+  /*verilator no_inline_task*/
   int m;
   int row;
   int entry;
@@ -701,14 +741,17 @@ endtask
 
 // Saves and element operations of the first window
 function automatic int first_window_ops(int m);
+  /*verilator no_inline_task*/
   return WINDOW_WORDS + int'(window_program_ops(active_cfg.alg));
 endfunction
 
 task automatic wait_ops(int m, int count);
+  /*verilator no_inline_task*/
   while (infield_test_cycles[m].size() < count) @(tb_cb);
 endtask
 
 task automatic wait_update(int m, longint limit, output longint rose, input int entry = 0);
+  /*verilator no_inline_task*/
   rose = -1;
   while (cycle_now() < limit) begin
     @(tb_cb);
@@ -722,6 +765,7 @@ endtask
 // Cycles from the first window's last operation to the soft update on the repair outputs, on
 // an undisturbed run. The collars then go back to the fuse image through mem_rst_ni.
 task automatic measure_update(int m, output longint span, input int entry = 0);
+  /*verilator no_inline_task*/
   longint ops_done;
   longint rose;
   drain_traffic(m);
@@ -749,6 +793,7 @@ task automatic measure_update(int m, output longint span, input int entry = 0);
 endtask
 
 task automatic test_infield_abort_during_repair();
+  /*verilator no_inline_task*/
   int m;
   longint ops_done;
   longint rose;
@@ -810,6 +855,7 @@ endtask
 
 // mem_rst_ni during the repair drops the update and the boot load restores the fuse image
 task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds, int entry = 0);
+  /*verilator no_inline_task*/
   longint ops_done;
   longint span;
   measure_update(m, span, entry);
@@ -848,12 +894,14 @@ task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds, int entry 
 endtask
 
 task automatic test_infield_mem_rst_during_repair();
+  /*verilator no_inline_task*/
   soft_bring_up(0, "soft_first_window", 1'b1);
   soft_reset_rounds(0, '{default: 0}, 4);
   finish_soft_test(0);
 endtask
 
 task automatic test_boot_during_soft_repair();
+  /*verilator no_inline_task*/
   tb_repair_t fuse;
   fuse = '{row0_en: 1'b0, row0: 0, row1_en: 1'b1, row1: 12'h2A0, io_en: 1'b1, io: 7};
   set_fuse_record(0, fuse);
@@ -871,6 +919,7 @@ endtask
 
 // rst_ni for one cycle at each offset from the first save read, under writes to the window
 task automatic test_infield_rst_during_save();
+  /*verilator no_inline_task*/
   int m;
   m = mid_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
@@ -922,6 +971,7 @@ task automatic test_infield_rst_during_save();
 endtask
 
 task automatic test_infield_mem_rst_mid_window();
+  /*verilator no_inline_task*/
   int m;
   m = 0;
   soft_bring_up(m, "", 1'b0);
@@ -964,6 +1014,7 @@ endtask
 
 // A request in every cycle, then an abort, and separately rst_ni
 task automatic test_infield_busy_abort();
+  /*verilator no_inline_task*/
   int m;
   m = mid_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
@@ -1023,6 +1074,7 @@ endtask
 bit following_window;
 
 task automatic follow_window(int m);
+  /*verilator no_inline_task*/
   while (following_window) begin
     @(tb_cb);
     if (test_op_addrs[m].size() > 0) begin
@@ -1036,6 +1088,7 @@ task automatic follow_window(int m);
 endtask
 
 task automatic test_infield_restore_collision();
+  /*verilator no_inline_task*/
   int m;
   m = small_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
@@ -1062,6 +1115,7 @@ endtask
 
 // Test operations stay inside the window that walks up column-fast
 function automatic void check_window_order(int m, string what);
+  /*verilator no_inline_task*/
   int highest;
   highest = -1;
   for (int i = 0; i < test_op_addrs[m].size(); i++) begin
@@ -1077,6 +1131,7 @@ function automatic void check_window_order(int m, string what);
 endfunction
 
 task automatic test_infield_rowfast_commit();
+  /*verilator no_inline_task*/
   int m;
   bit [31:0] status;
   m = 0;
@@ -1112,6 +1167,7 @@ endtask
 
 // Fail logging fills the FIFO in the window at 0x010, nobody pops, and the abort closes it
 task automatic test_infield_abort_fifo_full();
+  /*verilator no_inline_task*/
   int m;
   bit [31:0] status;
   longint abort_cycle;
@@ -1174,8 +1230,10 @@ task automatic test_infield_abort_fifo_full();
     tb_check(valid && popped_log[$].mem == m && popped_log[$].addr == olm_log_addr(k) &&
              popped_log[$].element == olm_log_element(k) &&
              popped_log[$].step == olm_log_step(k) && popped_log[$].mask == olm_log_mask(k),
-             $sformatf("fail FIFO entry %0d: %p, model 0x%0h element %0d step %0d", i,
-                       popped_log[$], olm_log_addr(k), olm_log_element(k), olm_log_step(k)));
+             $sformatf({"fail FIFO entry %0d: memory %0d 0x%0h element %0d step %0d mask 0x%0h,",
+                        " model 0x%0h element %0d step %0d"}, i, popped_log[$].mem,
+                       popped_log[$].addr, popped_log[$].element, popped_log[$].step,
+                       popped_log[$].mask, olm_log_addr(k), olm_log_element(k), olm_log_step(k)));
   end
   reg_read(ra("STATUS"), status);
   tb_check((status & STATUS_FIFO_EMPTY) != 0,
@@ -1184,6 +1242,7 @@ task automatic test_infield_abort_fifo_full();
 endtask
 
 task automatic check_soft_state(int m, int state, string what);
+  /*verilator no_inline_task*/
   select_mem(m);
   reg_expect(ra("MEM_STATUS"), state << MEMST_STATE_SHIFT, 32'h70, what);
 endtask
@@ -1193,6 +1252,7 @@ endtask
 
 // A free-row request for a row that the live window holds, then an abort in the next window
 task automatic test_infield_sw_repair_staying_row();
+  /*verilator no_inline_task*/
   int m;
   int row;
   int entry;
@@ -1243,6 +1303,7 @@ endtask
 
 // A request for a row of the window that has just slid past it runs as a row outside the window
 task automatic test_infield_sw_repair_after_boundary();
+  /*verilator no_inline_task*/
   int m;
   int row;
   int entry;
@@ -1279,6 +1340,7 @@ endtask
 
 // Rows at or above the memory's row count are refused in and out of service
 task automatic test_sw_repair_row_range();
+  /*verilator no_inline_task*/
   int m;
   int rows;
   int beyond[2];
@@ -1322,6 +1384,7 @@ endtask
 
 // A memory heavier than the budget gets no repair window
 task automatic test_sw_repair_over_budget();
+  /*verilator no_inline_task*/
   int m;
   int entry;
   int ops_before;
@@ -1353,6 +1416,7 @@ endtask
 
 // RELEASE of a memory whose software repair is busy is refused
 task automatic test_sw_repair_release_busy();
+  /*verilator no_inline_task*/
   int m;
   int addr;
   bit err;
@@ -1391,6 +1455,7 @@ endtask
 
 // The walk passes over a dirty member and leaves its verdict at none
 task automatic test_infield_dirty_member();
+  /*verilator no_inline_task*/
   int m;
   int other;
   longint accesses;
@@ -1431,6 +1496,7 @@ endtask
 
 // A commit of the algorithm group waits for the window's repair and rerun
 task automatic test_infield_rerun_ucode_write();
+  /*verilator no_inline_task*/
   int m;
   int words[$];
   m = 0;
@@ -1465,6 +1531,7 @@ endtask
 
 // A window keeps the SOFT_REPAIR value of its open, whatever a commit says during it
 task automatic test_infield_soft_repair_commit();
+  /*verilator no_inline_task*/
   int m;
   m = 0;
   soft_bring_up(m, "soft_first_window", 1'b1);
@@ -1488,6 +1555,7 @@ endtask
 // rst_ni at points of a repair window: the request ends without an outcome, the update is whole
 // or absent, and the image shows which after its refresh
 task automatic test_sw_repair_rst_ctrl();
+  /*verilator no_inline_task*/
   int m;
   int step;
   m = small_mem();
@@ -1529,8 +1597,8 @@ task automatic test_sw_repair_rst_ctrl();
     tb_check(found == repair[m] ||
              (found.row0_en == 1'b1 && found.row0 == row && !repair[m].row0_en) ||
              (found.row1_en == 1'b1 && found.row1 == row && repair[m].row0_en &&
-              !repair[m].row1_en), $sformatf("repair outputs %p after rst_ni, before %p", found,
-                                             repair[m]));
+              !repair[m].row1_en), $sformatf("repair outputs %s after rst_ni, before %s",
+                                             repair_text(found), repair_text(repair[m])));
     $display("round %0d: rst_ni %0d cycles after the request, row 0x%0h %s", round, round * step,
              row, (found == repair[m]) ? "not written" : "written");
     repair[m] = found;
@@ -1549,6 +1617,7 @@ endtask
 
 // mem_rst_ni during a soft repair into entry 1, with entry 0 loaded from the fuses
 task automatic test_infield_memrst_row_repair();
+  /*verilator no_inline_task*/
   tb_repair_t fuse;
   fuse = '{row0_en: 1'b1, row0: 12'h1C4, row1_en: 1'b0, row1: 0, io_en: 1'b0, io: 0};
   set_fuse_record(0, fuse);
@@ -1561,6 +1630,7 @@ endtask
 // One stuck cell in every fourth row, as many as a fault list takes: both spares go in the first
 // rows and every later failing window finds no free entry
 task automatic test_infield_soft_repair_column_time();
+  /*verilator no_inline_task*/
   string scratch;
   string path;
   int file;
@@ -1595,6 +1665,7 @@ endtask
 
 //-------------------------------------------------------------------------------------------------
 function automatic bit is_repair_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "infield_soft_repair", "infield_soft_repair_exhausted", "infield_soft_repair_spare_fail",
     "infield_soft_repair_after_rst", "infield_window_edge_soft_repair",
@@ -1613,6 +1684,7 @@ function automatic bit is_repair_test(string name);
 endfunction
 
 task automatic run_repair_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "infield_soft_repair": test_infield_soft_repair();
     "infield_soft_repair_exhausted": test_infield_soft_repair_exhausted();

@@ -2,19 +2,23 @@
 
 // Memories for short runs
 function automatic int small_mem();
+  /*verilator no_inline_task*/
   return (NUM_MEMS > 1) ? 1 : 0;
 endfunction
 
 function automatic int mid_mem();
+  /*verilator no_inline_task*/
   return (NUM_MEMS > 1) ? 3 : 0;
 endfunction
 
 function automatic string case_path(string name);
+  /*verilator no_inline_task*/
   return {"dv/tests/cases/", name, ".faults"};
 endfunction
 
 // Background word, before the polarity
 function automatic longint unsigned bg_word(int m, int addr, int background);
+  /*verilator no_inline_task*/
   longint unsigned word;
   bit row0;
   bit col0;
@@ -34,12 +38,14 @@ endfunction
 
 function automatic longint unsigned misr_step(longint unsigned signature, longint unsigned data,
                                               int width);
+  /*verilator no_inline_task*/
   longint unsigned mask;
   mask = width_mask(width);
   return ((signature << 1) ^ (signature[width-1] ? 64'h1B : 64'h0) ^ data) & mask;
 endfunction
 
 task automatic check_traffic_seen(int mask);
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!((mask >> m) & 1)) continue;
     $display("memory %0d: %0d reads checked, %0d writes, %0d refused reads, %0d refused writes",
@@ -51,6 +57,7 @@ task automatic check_traffic_seen(int mask);
 endtask
 
 task automatic set_misr_exp(int m, longint unsigned value);
+  /*verilator no_inline_task*/
   select_mem(m);
   reg_write(ra("MISR_EXP_LO"), value[31:0]);
   reg_write(ra("MISR_EXP_HI"), value[63:32]);
@@ -58,11 +65,13 @@ task automatic set_misr_exp(int m, longint unsigned value);
 endtask
 
 task automatic preload_pattern(int m, int background, bit polarity);
+  /*verilator no_inline_task*/
   for (int addr = 0; addr < mem_words(m); addr++)
     preload_word(m, addr, bg_word(m, addr, background) ^ (polarity ? '1 : '0));
 endtask
 
 task automatic check_repair_outputs(int m, string what);
+  /*verilator no_inline_task*/
   tb_repair_t rep;
   rep = repair[m];
   @(tb_cb);
@@ -71,13 +80,14 @@ task automatic check_repair_outputs(int m, string what);
       (rep.row0_en && func_vifs[m].cb.rep_row0 != rep.row0) ||
       (rep.row1_en && func_vifs[m].cb.rep_row1 != rep.row1) ||
       func_vifs[m].cb.rep_io_en != rep.io_en || (rep.io_en && func_vifs[m].cb.rep_io != rep.io))
-    tb_fail($sformatf("%s: memory %0d repair outputs %b/%0h %b/%0h io %b/%0d, expected %p", what,
+    tb_fail($sformatf("%s: memory %0d repair outputs %b/%0h %b/%0h io %b/%0d, expected %s", what,
                       m, func_vifs[m].cb.rep_row_en[0], func_vifs[m].cb.rep_row0,
                       func_vifs[m].cb.rep_row_en[1], func_vifs[m].cb.rep_row1,
-                      func_vifs[m].cb.rep_io_en, func_vifs[m].cb.rep_io, rep));
+                      func_vifs[m].cb.rep_io_en, func_vifs[m].cb.rep_io, repair_text(rep)));
 endtask
 
 task automatic check_repair_words(int m);
+  /*verilator no_inline_task*/
   select_mem(m);
   reg_expect(ra("REPAIR_W0"), fuse_w0(repair[m]), 32'hFFFF_FFFF,
              $sformatf("REPAIR_W0 of memory %0d", m));
@@ -86,6 +96,7 @@ task automatic check_repair_words(int m);
 endtask
 
 task automatic wait_swrep_settled();
+  /*verilator no_inline_task*/
   bit [31:0] status;
   int polls;
   polls = 0;
@@ -97,11 +108,13 @@ task automatic wait_swrep_settled();
 endtask
 
 task automatic sw_repair(int m, int target, bit enable, int value, bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   reg_write(ra("SW_REPAIR"), m | (target << SWREP_TARGET_SHIFT) | (enable ? SWREP_ENABLE : 0) |
                              (value << SWREP_VALUE_SHIFT), expect_err);
 endtask
 
 function automatic tb_repair_t random_repair(int m, bit rows, bit io);
+  /*verilator no_inline_task*/
   tb_repair_t rep;
   int rows_in_mem;
   rows_in_mem = mem_words(m) >> mem_col_bits(m);
@@ -117,6 +130,7 @@ endfunction
 
 // Traffic on the repaired rows
 function automatic void aim_traffic_at_repair(int m);
+  /*verilator no_inline_task*/
   int rows[$];
   if (repair[m].row0_en) rows.push_back(repair[m].row0);
   if (repair[m].row1_en) rows.push_back(repair[m].row1);
@@ -147,6 +161,7 @@ endfunction
 //-------------------------------------------------------------------------------------------------
 // March C- on memory 0
 task automatic test_march_cm_basic();
+  /*verilator no_inline_task*/
   longint release_cycle;
   bring_up();
   isolate(0);
@@ -165,6 +180,7 @@ task automatic test_march_cm_basic();
 endtask
 
 task automatic test_march_cm_each_geometry();
+  /*verilator no_inline_task*/
   bring_up();
   for (int m = 0; m < NUM_MEMS; m++) begin
     isolate(m);
@@ -181,6 +197,7 @@ endtask
 
 // One fault list on memory 0
 task automatic test_fault(string kind);
+  /*verilator no_inline_task*/
   bring_up();
   load_faults(case_path(kind));
   isolate(0);
@@ -196,6 +213,7 @@ task automatic test_fault(string kind);
 endtask
 
 task automatic test_fault_multi();
+  /*verilator no_inline_task*/
   int members[$];
   bring_up();
   load_faults(case_path("mixed"));
@@ -213,6 +231,7 @@ endtask
 
 // Write disturb and read-write-read
 task automatic test_ucode_rwr_wdf();
+  /*verilator no_inline_task*/
   bring_up();
   load_faults(case_path("cfwd_w1"));
   isolate(0);
@@ -236,6 +255,7 @@ endtask
 
 // Either-order directions
 task automatic test_either_order();
+  /*verilator no_inline_task*/
   int m;
   int n;
   int low;
@@ -278,6 +298,7 @@ endtask
 
 // Column-fast and row-fast order
 task automatic test_addr_modes();
+  /*verilator no_inline_task*/
   int m;
   int row;
   int col;
@@ -329,6 +350,7 @@ endtask
 
 // Data backgrounds
 task automatic test_backgrounds();
+  /*verilator no_inline_task*/
   int m;
   m = small_mem();
   bring_up();
@@ -374,6 +396,7 @@ endtask
 
 // Mixed batch time
 task automatic test_mixed_batch_time();
+  /*verilator no_inline_task*/
   int members[$];
   longint bound;
   if (NUM_MEMS < 16) begin
@@ -397,6 +420,7 @@ endtask
 
 // Power budget and batches
 task automatic test_budget_skip();
+  /*verilator no_inline_task*/
   int members[$];
   int skipped;
   int budget;
@@ -467,6 +491,7 @@ endtask
 
 // Abort mid-element
 task automatic test_abort_mid_element();
+  /*verilator no_inline_task*/
   int m;
   longint abort_cycle;
   bit [31:0] refused;
@@ -512,6 +537,7 @@ endtask
 
 // Microcode reload during a run
 task automatic test_ucode_reload_mid_element();
+  /*verilator no_inline_task*/
   int m;
   int first[$];
   int second[$];
@@ -551,6 +577,7 @@ endtask
 
 // Sixteen fails ending on the last address
 task automatic fifo_full_run(int m, int words[$], int expected_entries);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   longint stalled_at;
   int n;
@@ -592,6 +619,7 @@ task automatic fifo_full_run(int m, int words[$], int expected_entries);
 endtask
 
 task automatic test_fifo_full_last_address();
+  /*verilator no_inline_task*/
   int m;
   m = (NUM_MEMS > 1) ? 7 : 0;
   bring_up();
@@ -609,6 +637,7 @@ endtask
 
 // Signature on preloaded contents
 task automatic test_misr_preloaded();
+  /*verilator no_inline_task*/
   int members[$];
   int background;
   members = (NUM_MEMS > 1) ? '{1, 12} : '{0};
@@ -661,6 +690,7 @@ endtask
 
 // Near a March C- element boundary
 function automatic bit near_boundary(longint offset, int n, int margin);
+  /*verilator no_inline_task*/
   int ends[5];
   ends = '{1, 3, 5, 7, 9};
   foreach (ends[i]) if (offset > ends[i] * n - margin && offset < ends[i] * n + margin) return 1'b1;
@@ -669,6 +699,7 @@ endfunction
 
 // Commits during a run
 task automatic test_commit_random();
+  /*verilator no_inline_task*/
   int members[$];
   int last;
   int n;
@@ -763,6 +794,7 @@ endtask
 
 // Pending group refusals
 task automatic test_commit_pending_refusal();
+  /*verilator no_inline_task*/
   int m;
   int n;
   bit [31:0] status;
@@ -848,10 +880,12 @@ endtask
 // Register accesses through the TAP
 
 function automatic bit [31:0] idcode_value();
+  /*verilator no_inline_task*/
   return {4'h1, 12'hB15, 2'b00, strap, 11'h000, 1'b1};
 endfunction
 
 task automatic jtag_check_result(jtag_result_t result, bit expect_error, string what);
+  /*verilator no_inline_task*/
   if (!result.ready) tb_fail({what, ": not ready at the capture"});
   if (result.overrun) tb_fail({what, ": overrun"});
   if (result.in_reset) tb_fail({what, ": reset flag"});
@@ -861,12 +895,14 @@ task automatic jtag_check_result(jtag_result_t result, bit expect_error, string 
 endtask
 
 task automatic jtag_write(int unsigned addr, bit [31:0] data, bit expect_error = 1'b0);
+  /*verilator no_inline_task*/
   jtag_result_t result;
   jtag.access(1'b1, 12'(addr), data, result);
   jtag_check_result(result, expect_error, $sformatf("TAP write 0x%08h to 0x%03h", data, addr));
 endtask
 
 task automatic jtag_read(int unsigned addr, output bit [31:0] data, input bit expect_error = 1'b0);
+  /*verilator no_inline_task*/
   jtag_result_t result;
   jtag.access(1'b0, 12'(addr), $urandom, result);
   jtag_check_result(result, expect_error, $sformatf("TAP read of 0x%03h", addr));
@@ -874,6 +910,7 @@ task automatic jtag_read(int unsigned addr, output bit [31:0] data, input bit ex
 endtask
 
 task automatic jtag_identify();
+  /*verilator no_inline_task*/
   bit [63:0] captured;
   bit [63:0] pattern;
   jtag.reset_tap();
@@ -889,6 +926,7 @@ task automatic jtag_identify();
 endtask
 
 task automatic test_jtag_access_16mhz();
+  /*verilator no_inline_task*/
   bit [31:0] data;
   bit [31:0] apb_data;
   jtag_result_t result;
@@ -935,6 +973,7 @@ endtask
 
 // One pop per TAP read
 task automatic test_jtag_fifo_poll_once();
+  /*verilator no_inline_task*/
   int m;
   int fails;
   int n;
@@ -996,6 +1035,7 @@ endtask
 // trst_ni at each TCK offset after the Update-DR of a write. The offset counts from the falling
 // edge of TCK in Update-DR, where the TAP updates the access word.
 task automatic test_jtag_trst_offsets();
+  /*verilator no_inline_task*/
   int m;
   bit [63:0] captured;
   m = small_mem();
@@ -1069,6 +1109,7 @@ endtask
 // APB and TAP accesses meeting in the register file. APB writes go back to back, so the TAP
 // access meets an APB access cycle or its setup cycle, depending on where TCK falls.
 task automatic test_apb_tap_same_cycle();
+  /*verilator no_inline_task*/
   bit [31:0] data;
   bit [31:0] first;
   jtag_result_t result;
@@ -1116,6 +1157,7 @@ endtask
 
 // A start stays pending for a few cycles before the run is active
 task automatic wait_run_active();
+  /*verilator no_inline_task*/
   bit [31:0] status;
   int polls;
   polls = 0;
@@ -1128,6 +1170,7 @@ endtask
 
 // PSLVERR cases
 task automatic test_apb_errors();
+  /*verilator no_inline_task*/
   int unsigned unlisted[$];
   string read_only[$];
   bit [31:0] data;
@@ -1219,6 +1262,7 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Claim under full load
 task automatic test_claim_under_traffic();
+  /*verilator no_inline_task*/
   int m;
   longint first_test;
   longint last_before;
@@ -1262,12 +1306,14 @@ endtask
 
 // Mirror after a controller reset
 function automatic void after_controller_reset();
+  /*verilator no_inline_task*/
   reset_cfg_mirror();
   foreach (expect_verdict[m]) expect_verdict[m] = VERDICT_NONE;
   foreach (expect_result[m]) expect_result[m] = '{default: 0};
 endfunction
 
 task automatic pulse_rst(int low_cycles);
+  /*verilator no_inline_task*/
   assert_at_random_phase(rst_n);
   $display("rst_ni low at %0t (cycle %0d) for %0d cycles", $realtime, cycle_now(), low_cycles);
   repeat (low_cycles) begin
@@ -1281,6 +1327,7 @@ task automatic pulse_rst(int low_cycles);
 endtask
 
 task automatic test_rst_mid_batch();
+  /*verilator no_inline_task*/
   int members[$];
   int others;
   members = (NUM_MEMS > 1) ? '{3, 8} : '{0};
@@ -1324,6 +1371,7 @@ task automatic test_rst_mid_batch();
 endtask
 
 task automatic test_memrst_alone_traffic();
+  /*verilator no_inline_task*/
   int m;
   longint release_cycle;
   m = (NUM_MEMS > 1) ? 5 : 0;
@@ -1375,6 +1423,7 @@ endtask
 
 // Accesses right after a reset
 task automatic first_cycle_accesses(int m, int apb_wait, string what);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   bit err;
   longint unsigned rdata;
@@ -1403,6 +1452,7 @@ task automatic first_cycle_accesses(int m, int apb_wait, string what);
 endtask
 
 task automatic test_rst_first_cycle();
+  /*verilator no_inline_task*/
   int m;
   bit [63:0] captured;
   m = small_mem();
@@ -1468,6 +1518,7 @@ endtask
 // Modes and repair
 
 task automatic test_dirty_after_run();
+  /*verilator no_inline_task*/
   int m;
   int addr;
   longint unsigned data;
@@ -1526,6 +1577,7 @@ function automatic void short_march(ref int words[$]);
 endfunction
 
 task automatic test_sw_repair_offline();
+  /*verilator no_inline_task*/
   int words[$];
   int row;
   int io;
@@ -1570,6 +1622,7 @@ task automatic test_sw_repair_offline();
 endtask
 
 task automatic test_sw_repair_mid_run();
+  /*verilator no_inline_task*/
   int row;
   longint rose;
   bring_up();
@@ -1613,6 +1666,7 @@ endtask
 // The refusal shows in the status field. Whether the write also completes with PSLVERR is left
 // open, because the status field would have nothing to report if it did.
 task automatic refused_repair(int m, int target, bit enable, int value);
+  /*verilator no_inline_task*/
   bit [31:0] rdata;
   bit err;
   apb.access(1'b1, 12'(ra("SW_REPAIR")), m | (target << SWREP_TARGET_SHIFT) |
@@ -1626,6 +1680,7 @@ task automatic refused_repair(int m, int target, bit enable, int value);
 endtask
 
 task automatic test_sw_repair_in_service_refused();
+  /*verilator no_inline_task*/
   int m;
   tb_repair_t rep;
   bit [31:0] w0;
@@ -1660,6 +1715,7 @@ endtask
 // Boot
 
 task automatic check_boot_state();
+  /*verilator no_inline_task*/
   bit [31:0] fuse_err;
   int bad_mask;
   bad_mask = 0;
@@ -1675,6 +1731,7 @@ task automatic check_boot_state();
 endtask
 
 task automatic test_boot_fuse_load();
+  /*verilator no_inline_task*/
   int bad;
   int words[$];
   longint release_cycle;
@@ -1715,6 +1772,7 @@ endtask
 
 // Resets during the boot load
 task automatic test_boot_rst_during_load();
+  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++)
     set_fuse_record(m, random_repair(m, $urandom_range(1), $urandom_range(1)));
   power_up(0);
@@ -1769,6 +1827,7 @@ endtask
 // Redundancy analysis over an existing repair
 
 function automatic tb_repair_t decode_repair(bit [31:0] word0, bit [31:0] word1);
+  /*verilator no_inline_task*/
   tb_repair_t rep;
   rep.row0 = word0[11:0];
   rep.row0_en = word0[12];
@@ -1781,6 +1840,7 @@ endfunction
 
 // Every fail of the log lies in a spare row, or is the spare I/O bit alone
 function automatic bit repair_covers(int m, tb_repair_t rep);
+  /*verilator no_inline_task*/
   foreach (expect_log[i]) begin
     int row;
     row = expect_log[i].addr >> mem_col_bits(m);
@@ -1794,6 +1854,7 @@ endfunction
 
 task automatic bira_run(output tb_repair_t found, output bit [31:0] mem_status,
                         output bit [31:0] irq_status);
+  /*verilator no_inline_task*/
   bit [31:0] word0;
   bit [31:0] word1;
   int enabled[$];
@@ -1827,6 +1888,7 @@ task automatic bira_run(output tb_repair_t found, output bit [31:0] mem_status,
 endtask
 
 task automatic test_bira_existing_repair();
+  /*verilator no_inline_task*/
   tb_repair_t old_rep;
   tb_repair_t found;
   bit [31:0] mem_status;
@@ -1847,11 +1909,11 @@ task automatic test_bira_existing_repair();
            $sformatf("MEM_STATUS BIRA bits %b after a repairable map", mem_status[13:11]));
   tb_check(!irq_status[2] && !tb_cb.irq_repair, "repair interrupt after a repairable map");
   tb_check(repair_covers(0, found),
-           $sformatf("new repair %p leaves a logged fail uncovered", found));
+           {"new repair ", repair_text(found), " leaves a logged fail uncovered"});
   tb_check(found.io_en && found.io == 17 && found.row0_en && found.row1_en &&
            ((found.row0 == 12'h010 && found.row1 == 12'h1FC) ||
             (found.row0 == 12'h1FC && found.row1 == 12'h010)),
-           $sformatf("new repair %p differs from rows 0x010, 0x1FC and bit 17", found));
+           {"new repair ", repair_text(found), " differs from rows 0x010, 0x1FC and bit 17"});
   repair[0] = found;
   model_repair(0);
   forget_repaired(0);
@@ -1868,7 +1930,8 @@ task automatic test_bira_existing_repair();
            $sformatf("MEM_STATUS BIRA bits %b after an unrepairable map", mem_status[13:11]));
   tb_check(irq_status[2] && tb_cb.irq_repair === 1'b1,
            "no repair interrupt after an unrepairable map");
-  tb_check(found == repair[0], $sformatf("repair changed to %p after an unrepairable map", found));
+  tb_check(found == repair[0],
+           {"repair changed to ", repair_text(found), " after an unrepairable map"});
   check_repair_outputs(0, "after an unrepairable map");
   stop_traffic();
 endtask
@@ -1876,6 +1939,7 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Retention pass
 task automatic test_retention_drf();
+  /*verilator no_inline_task*/
   int hold;
   hold = 40_000;
   bring_up();
@@ -1906,6 +1970,7 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Offline March C- target
 task automatic test_offline_cm_time();
+  /*verilator no_inline_task*/
   longint bound;
   bring_up();
   isolate(0);
@@ -1921,6 +1986,7 @@ endtask
 
 //-------------------------------------------------------------------------------------------------
 task automatic run_test(string name);
+  /*verilator no_inline_task*/
   watchdog_limit = 2_000_000;
   case (name)
     "march_cm_basic": test_march_cm_basic();

@@ -280,6 +280,7 @@ module tb #(
 
   task automatic macro_command(int mem, int kind, int addr = 0, longint unsigned data = 0,
                                string path = "");
+    /*verilator no_inline_task*/
     macro_kind = kind;
     macro_addr = addr;
     macro_data = data;
