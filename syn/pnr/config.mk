@@ -40,3 +40,6 @@ export TNS_END_PERCENT = 100
 # The decap cells break rule M1.b, so only fill cells are used.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
+
+# reports
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl

@@ -1,0 +1,59 @@
+# Figures for the pass check, written after the final report
+
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+proc worst_slack {delay corner} {
+  with_output_to_variable text {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 -format end -digits 4
+  }
+  set worst ""
+  foreach {match slack} [regexp -all -inline {(-?[0-9.]+) \((?:MET|VIOLATED)\)} $text] {
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq ""} {
+    return none
+  }
+  return $worst
+}
+
+# clocks
+foreach clock [all_clocks] {
+  puts $report [format "clock %s period %.4f" [get_name $clock] [get_property $clock period]]
+}
+
+# slack per corner
+foreach corner $::env(CORNERS) {
+  puts $report "corner $corner setup [worst_slack max $corner] hold [worst_slack min $corner]"
+}
+
+# Every port needs both a min and a max delay, and every endpoint a check.
+with_output_to_variable gaps {
+  check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops
+}
+set gap_count 0
+foreach line [split $gaps "\n"] {
+  if {[string trim $line] ne ""} {
+    puts $report "constraint gap: $line"
+    incr gap_count
+  }
+}
+puts $report "constraint gaps $gap_count"
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted nets $unrouted"
+
+close $report
