@@ -1,6 +1,6 @@
 # Synthesis of the full design at the slow corner
 
-array set opt {-threads 1 -resets {} -lefs {}}
+array set opt {-threads 1 -resets {} -lefs {} -params {} -stages {}}
 array set opt $argv
 foreach key {-top -list -sdc -out -libs} {
   if {![info exists opt($key)]} {
@@ -40,7 +40,11 @@ foreach line [split [read $handle] "\n"] {
   }
 }
 close $handle
-read_rtl -top $opt(-top) {*}$sources
+set params {}
+foreach param [split $opt(-params) ,] {
+  lappend params -parameter $param
+}
+read_rtl -top $opt(-top) {*}$params {*}$sources
 
 # constraints and rules
 if {$opt(-resets) ne ""} {
@@ -49,7 +53,11 @@ if {$opt(-resets) ne ""} {
 set_design_rules -same_polarity
 read_sdc $opt(-sdc)
 
-synthesize
+if {$opt(-stages) ne ""} {
+  synthesize -stages $opt(-stages)
+} else {
+  synthesize
+}
 
 # reports
 report_results > $opt(-out)/results.rpt

@@ -49,3 +49,85 @@ tool-versions:
 	@for tool in $(SIM_EXE) $(SYNTH_EXE) $(ROUTER_EXE) $(EQUIV_EXE); do \
 	  printf '%-8s ' $$tool; $$tool --version 2>&1 | head -n 1; \
 	done
+
+# layout: synthesis of the layout top, the router under OpenROAD-flow-scripts,
+# equivalence of the routed netlist, and the netlist in the simulator
+PNR_SYNTH_ARGS = -top $(PNR_TOP) -list $(PNR_LIST) -sdc $(SDC) -out $(PNR_OUT)/synth \
+  -threads $(JOBS) -stages $(PNR_OUT)/synth/stages \
+  -libs $(call comma_list,$(PNR_SYNTH_LIBS)) -lefs $(call comma_list,$(PNR_SYNTH_LEFS)) \
+  -resets $(call comma_list,$(RESETS))
+
+GATE_SYNTH_ARGS = -top $(TOP) -list $(RTL_F) -sdc $(SDC) -out $(PNR_OUT)/gate \
+  -threads $(JOBS) -params NUM_MEMS=$(GATE_CONFIG) \
+  -libs $(call comma_list,$(SYNTH_LIBS)) -lefs $(call comma_list,$(SYNTH_LEFS)) \
+  -resets $(call comma_list,$(RESETS))
+
+# Run in a folder of its own, since the checker refuses inputs in its working
+# folder and paths through symbolic links.
+define EQUIV_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(PNR_TOP)'
+verilog_design2_top: '$(PNR_TOP)'
+liberty_files: [$(call comma_list,$(foreach lib,$(PNR_SYNTH_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i', 'tck_i']
+control_rule: off
+hints: ['in/stages']
+budget_wall_s: $(EQUIV_TIMEOUT)
+report_json: 'report.json'
+log_file: 'equiv.log'
+endef
+export EQUIV_JOB
+
+define run-pnr-synthesis
+@rm -rf $(PNR_OUT)/synth && mkdir -p $(PNR_OUT)/synth
+$(SYNTH_EXE) --run-record $(PNR_OUT)/synth/run.json tools/synth.tcl $(PNR_SYNTH_ARGS) \
+  > $(PNR_OUT)/synth/synth.log 2>&1 || \
+  { grep -E '^(ERROR|Warning)' $(PNR_OUT)/synth/synth.log; tail -n 5 $(PNR_OUT)/synth/synth.log; exit 1; }
+@grep -v '^#' $(PNR_OUT)/synth/results.rpt
+endef
+
+# The flow gets its own make flags, so that settings of this make do not leak into it.
+define run-layout
+@rm -rf $(PNR_OUT)/flow && mkdir -p $(PNR_OUT)/flow
+MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  WORK_HOME=$(abspath $(PNR_OUT)/flow) OPENROAD_EXE=$$(command -v $(ROUTER_EXE)) \
+  NETLIST=$(abspath $(PNR_OUT)/synth/$(PNR_TOP).v) NUM_CORES=$(JOBS) \
+  > $(PNR_OUT)/flow/flow.log 2>&1 || { tail -n 20 $(PNR_OUT)/flow/flow.log; exit 1; }
+endef
+
+define run-equivalence
+@rm -rf $(PNR_OUT)/equiv && mkdir -p $(PNR_OUT)/equiv/in
+$(SYNTH_EXE) ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) \
+  -o $(PNR_OUT)/equiv/in/ref.v --findings $(PNR_OUT)/equiv/findings.txt -F $(PNR_LIST) \
+  > $(PNR_OUT)/equiv/ref.log 2>&1 || { tail -n 5 $(PNR_OUT)/equiv/ref.log; exit 1; }
+cp $(PNR_RESULTS)/6_final.v $(PNR_OUT)/equiv/in/routed.v
+cp -r $(PNR_OUT)/synth/stages $(PNR_OUT)/equiv/in/stages
+@echo "$$EQUIV_JOB" > $(PNR_OUT)/equiv/job.yaml
+cd $(PNR_OUT)/equiv && $(EQUIV_EXE) --config job.yaml > run.log 2>&1; status=$$?; \
+  grep -h 'Verdict:' equiv.log | cut -c 1-160; exit $$status
+endef
+
+# The netlist replaces the RTL of ol_mbist behind a shell that takes the
+# testbench's parameters. Cells run without their timing blocks.
+GATE_SIM = $(SIM_EXE) sim --timescale 1ns/1ps -nospecify -F $(PNR_OUT)/gate/gate.f
+
+define run-gate-test
+@rm -rf $(PNR_OUT)/gate && mkdir -p $(PNR_OUT)/gate
+$(SYNTH_EXE) --run-record $(PNR_OUT)/gate/run.json tools/synth.tcl $(GATE_SYNTH_ARGS) \
+  > $(PNR_OUT)/gate/synth.log 2>&1 || { tail -n 5 $(PNR_OUT)/gate/synth.log; exit 1; }
+sed 's/^module $(TOP)(/module $(TOP)_gate(/' $(PNR_OUT)/gate/$(TOP).v > $(PNR_OUT)/gate/$(TOP)_gate.v
+printf '%s\n' +incdir+$(abspath rtl) $(abspath rtl/ol_pkg.sv) $(abspath $(GATE_SHELL)) \
+  $(abspath $(PNR_OUT)/gate/$(TOP)_gate.v) $(STDCELL_MODELS) > $(PNR_OUT)/gate/gate.f
+$(GATE_SIM) --top tb -F $(TB_F) $(MODEL_C) -GNUM_MEMS=$(GATE_CONFIG) --seed $(GATE_SEED) \
+  -initreg random:$(GATE_SEED) +test=$(GATE_TEST) +seed=$(GATE_SEED) > $(PNR_OUT)/gate/test.log 2>&1; \
+  status=$$?; tail -n 3 $(PNR_OUT)/gate/test.log; \
+  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(PNR_OUT)/gate/test.log
+$(GATE_SIM) --top $(basename $(notdir $(GATE_RESET_TB))) $(GATE_RESET_TB) \
+  > $(PNR_OUT)/gate/reset.log 2>&1; status=$$?; tail -n 3 $(PNR_OUT)/gate/reset.log; \
+  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(PNR_OUT)/gate/reset.log
+endef
