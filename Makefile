@@ -36,8 +36,30 @@ SLANG = slang
 PYTHON = python3
 SBY = sby
 
+# layout of one memory in SRAM macros, outside CI
+PNR_TOP = ol_mbist_macro
+PNR_LIST = syn/ol_mbist_macro.f
+PNR_CONFIG = syn/pnr/config.mk
+PNR_MACROS = $(shell sed -n 's/^SRAM_MACROS = //p' $(PNR_CONFIG))
+PDK_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+PNR_SYNTH_LIBS = $(SYNTH_LIBS) $(foreach macro,$(PNR_MACROS),$(PDK_SRAM)/lib/$(macro)_slow_1p08V_125C.lib)
+PNR_SYNTH_LEFS = $(SYNTH_LEFS) $(foreach macro,$(PNR_MACROS),$(PDK_SRAM)/lef/$(macro).lef)
+EQUIV_TIMEOUT = 1800
+
+# the synthesized netlist in the testbench, at the configuration laid out
+GATE_CONFIG = 1
+GATE_TEST = march_cm_basic
+GATE_SEED = 1
+GATE_SHELL = syn/ol_mbist_gate.sv
+GATE_RESET_TB = syn/ol_mbist_reset_tb.sv
+STDCELL_MODELS = $(PDK_STDCELL)/verilog/sg13g2_udp.v $(PDK_STDCELL)/verilog/sg13g2_stdcell.v
+
 BUILD = build
 SYNTH_OUT = $(BUILD)/synth
+PNR_OUT = $(BUILD)/pnr
+PNR_RESULTS = $(PNR_OUT)/flow/results/ihp-sg13g2/$(PNR_TOP)/base
+PNR_REPORTS = $(PNR_OUT)/flow/reports/ihp-sg13g2/$(PNR_TOP)/base
+PNR_LOGS = $(PNR_OUT)/flow/logs/ihp-sg13g2/$(PNR_TOP)/base
 JOBS := $(shell nproc)
 
 include tools/tools.mk
@@ -50,7 +72,7 @@ LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
-.PHONY: help ci lint test model-selftest elab mutants model formal synth check-tools tool-versions
+.PHONY: help ci lint test model-selftest elab mutants model formal synth pnr check-tools tool-versions
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
@@ -62,6 +84,7 @@ help:
 	@echo "make model     the Murphi models in dv/murphi"
 	@echo "make formal    the proofs in dv/formal, logs in $(BUILD)/formal"
 	@echo "make synth     synthesis of the 16-memory build at 64 MHz, reports in $(SYNTH_OUT)"
+	@echo "make pnr       layout of $(PNR_TOP) with its pass check, equivalence and netlist tests"
 	@echo "make check-tools, make tool-versions"
 
 ci: lint test elab mutants
@@ -130,6 +153,16 @@ formal:
 synth:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
 	$(run-synthesis)
+
+# Layout, outside CI
+pnr:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+	$(run-pnr-synthesis)
+	$(run-layout)
+	$(PYTHON) syn/pnr/check.py $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_OUT)/check.txt
+	$(run-equivalence)
+	$(run-gate-test)
 
 # tools that make ci needs
 check-tools:
