@@ -98,8 +98,8 @@ module ol_sram_sg13g2 #(
 
   // Enables
   // There is no reset here, so unknown enables before the collar's reset are let through.
-  `OL_ASSERT(a_enables, $isunknown({men_i, wen_i, ren_i}) || (men_i == (wen_i | ren_i)),
-             clk_i, 1'b1)
+  `OL_ASSERT(a_enables, $isunknown({men_i, wen_i, ren_i}) || (men_i == (wen_i | ren_i)), clk_i,
+             1'b1)
   `OL_ASSERT(a_one_access, $isunknown({wen_i, ren_i}) || !(wen_i && ren_i), clk_i, 1'b1)
 
 endmodule
