@@ -1,0 +1,127 @@
+Olivenite-MBIST layout
+======================
+
+The layout build is ``ol_mbist_macro`` in ``syn/``. It holds one ``ol_mbist`` with a single memory
+of the mixed geometry (entry 0 of ``GEOM_MIXED``, 4,096 words of 32 bits, two request and two
+return stages), and its collar drives real IHP SG13G2 single-port SRAM macros from the PDK. The
+memory wrapper ``ol_sram_sg13g2`` splits the 32-bit word into two ``RM_IHPSG13_1P_4096x16_c3_bm_bist``
+macros that share the address and the enables. The macros have no spare rows or columns, so the
+repair outputs of the collar leave the block as ports, where a macro with redundancy would take
+them.
+
+Both files sit in ``syn/`` rather than ``rtl/`` because they name PDK cells, and ``make lint`` and
+``make elab`` cover the RTL alone. ``syn/ol_mbist_macro.f`` lists the RTL and the two layout
+files.
+
+Why one memory
+--------------
+
+The sixteen-memory build has 164,599 cells in ``make synth``, far beyond what a release check
+should wait for at two corners, and several of its geometries (2,048 words of 40 bits or of
+8 bits, for example) have no macro in the PDK. The single-memory build has the same controller,
+register file, TAP and collar as the full one, so its timing paths are the ones that matter. The
+controller keeps its per-memory state for sixteen memories whatever ``NUM_MEMS`` is, which is why
+even this build has about 32,000 cells. The collar paths that depend on the geometry (window
+lookup, row and column mapping, stages) are laid out for the largest memory, 4,096 words.
+
+Macro settings
+--------------
+
+Every macro has ``A_DLY`` tied to 1, as its data sheet recommends, and its BIST port held off
+(``A_BIST_EN``, the BIST enables and the BIST clock at 0), because all test accesses come through
+the collar. The macros sit in a row along the top edge of the core with their pins facing down,
+placed by ``syn/pnr/macros.tcl``.
+
+The macros bring their supplies on vertical Metal4 rails named ``VDD!``, ``VDDARRAY!`` and
+``VSS!``. The power grid in ``syn/pnr/pdn.tcl`` joins ``VDD!`` and ``VDDARRAY!`` to ``VDD`` and
+``VSS!`` to ``VSS``, and lays horizontal Metal5 stripes over each macro that connect its rails to
+the TopMetal1 stripes of the core grid.
+
+Flow
+----
+
+``make pnr`` runs five steps, each of which must pass:
+
+1. Synthesis of ``ol_mbist_macro`` at the slow corner, with the macros as black boxes from their
+   Liberty files.
+2. Placement and routing under OpenROAD-flow-scripts for the ``ihp-sg13g2`` platform, from the
+   synthesized netlist, with ``syn/pnr/config.mk`` and the same SDC as ``make synth``
+   (``syn/ol_mbist.sdc``).
+3. ``syn/pnr/check.py``, which reads the flow's reports and fails on any unmet criterion below or
+   on any report or line it cannot read. The figures per corner come from
+   ``syn/pnr/signoff.tcl``, which the flow runs after its final report and which writes
+   ``6_signoff.rpt``.
+4. An equivalence check of the routed netlist against the RTL of ``ol_mbist_macro``, with the
+   macros compared at their pins.
+5. The synthesized ``ol_mbist`` at one memory in the top-level testbench (``march_cm_basic``,
+   seed 1, behind the shell ``syn/ol_mbist_gate.sv``), and ``syn/ol_mbist_reset_tb.sv``, which
+   starts the netlist from unknown register values and requires every control output to be known
+   from the last cycle of reset on.
+
+``make pnr`` needs ``PDK_ROOT`` and ``FLOW_HOME`` and is not part of ``make ci``. Its outputs go
+to ``build/pnr``. The tools behind each step are listed in ``tools/README.rst``.
+
+Pass criteria
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Criterion
+   * - Clocks
+     - ``clk_i`` at 64 MHz (15.625 ns), ``tck_i`` at 16 MHz (62.5 ns)
+   * - Setup and hold
+     - no negative slack at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners
+   * - Port constraints
+     - a minimum and a maximum delay on every port, and no unconstrained endpoint
+   * - Routing
+     - every signal net routed, no violation left by the router's DRC
+   * - Equivalence
+     - routed netlist proven equal to the RTL
+   * - Netlist simulation
+     - the test passes, and no control output is unknown after reset
+
+The only timing exception is the asynchronous clock group between ``clk_i`` and ``tck_i``, whose
+reason is given in the SDC. The flow repairs hold with a margin of 0.2 ns, because the macros'
+address and mask pins have hold times of up to 0.85 ns at the slow corner.
+
+Results
+-------
+
+The figures below were printed by ``make pnr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack
+     - +1.25 ns
+     - +4.37 ns
+   * - Worst hold slack
+     - +0.45 ns
+     - +0.19 ns
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Standard cells, fill excluded
+     - 35,436
+   * - Standard cell area
+     - 545,556 um²
+   * - SRAM macros
+     - 2, 515,217 um²
+   * - Die
+     - 1,400 um by 1,300 um
+   * - Router DRC violations, unrouted nets
+     - 0, 0
+
+The tightest setup path at the slow corner runs from the macros' read data through the collar to
+``func_rdata_o``, which must follow the macro output in the same cycle. The paths from
+``func_addr_i`` end at ``func_ready_o`` with 1.73 ns to spare and at the macro enables
+(``A_MEN``) with 5.26 ns. These two figures were read from the routed design with the flow's parasitics in a
+separate timing run, not printed by ``make pnr``.
