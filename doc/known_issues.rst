@@ -18,10 +18,9 @@ Features not yet built
        collar-reset cases found by the window models) are specified but not built.
    * - Software repair of a memory in service
      - Needs the repair window, so such requests are refused with the refused status for now.
-   * - Coverage and layout targets
-     - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
-       the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
-       and passes but is not part of ``make ci``.
+   * - Coverage target
+     - ``make coverage`` does not exist yet, so the 90% line and branch figure is not measured.
+       ``make formal`` exists and passes but is not part of ``make ci``.
    * - The four-instance JTAG chain at the top level
      - The TAP was run in a chain of four instances only in a bench outside the test suite. No
        committed test runs four instances of ``ol_mbist``.
@@ -66,6 +65,19 @@ Weaknesses
    * - In-field runs of the retention pass
      - Nothing prevents ``ALG.select = 3`` in an in-field run, which would pause each window.
        The reference model's window walk has no pause, and no test covers it.
+   * - The layout covers one memory
+     - ``make pnr`` lays out memory 0 of the mixed geometry (4,096 words of 32 bits, two request
+       and two return stages) in two SRAM macros. Collars with no request or return stage, the
+       other geometries and the sixteen-memory build are timed only by ``make synth``.
+   * - The equivalence check of the layout does not look at glitches or crossings
+     - It runs with two clocks, so glitches on clocks and resets and the crossings between
+       ``clk_i`` and ``tck_i`` are not checked by it.
+   * - The netlist test runs without timing
+     - ``make pnr`` runs one top-level test and the reset check on the synthesized netlist with
+       the cell models' timing blocks off, and none on the routed netlist with its delays.
+   * - No sign-off DRC or LVS of the layout
+     - ``make pnr`` checks the router's own DRC only. The PDK's DRC and LVS decks are not run on
+       the merged GDS.
    * - Full Verilator build of the testbench
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.
