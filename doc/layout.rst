@@ -1,28 +1,29 @@
 Olivenite-MBIST layout
 ======================
 
-The layout build is ``ol_mbist_macro`` in ``syn/``. It holds one ``ol_mbist`` with a single memory
-of the mixed geometry (entry 0 of ``GEOM_MIXED``, 4,096 words of 32 bits, two request and two
-return stages), and its collar drives real IHP SG13G2 single-port SRAM macros from the PDK. The
-memory wrapper ``ol_sram_sg13g2`` splits the 32-bit word into two ``RM_IHPSG13_1P_4096x16_c3_bm_bist``
-macros that share the address and the enables. The macros have no spare rows or columns, so the
+The layout build is ``ol_mbist_macro`` in ``syn/``. It holds one ``ol_mbist`` with a single
+memory of the mixed geometry (entry 0 of ``GEOM_MIXED``, 4,096 words of 32 bits, two request and
+two return stages), and its collar drives real IHP SG13G2 single-port SRAM macros from the PDK.
+The memory wrapper ``ol_sram_sg13g2`` splits the 32-bit word into two
+``RM_IHPSG13_1P_4096x16_c3_bm_bist`` macros that share the address and the enables. The macros have no spare rows or columns, so the
 repair outputs of the collar leave the block as ports, where a macro with redundancy would take
 them.
 
-Both files sit in ``syn/`` rather than ``rtl/`` because they name PDK cells, and ``make lint`` and
-``make elab`` cover the RTL alone. ``syn/ol_mbist_macro.f`` lists the RTL and the two layout
-files.
+The top and the wrapper sit in ``syn/`` rather than ``rtl/`` because they name PDK cells, and
+``make lint`` and ``make elab`` cover the RTL alone. ``syn/ol_mbist_macro.f`` lists the RTL and
+these two files, and must follow ``rtl/ol_mbist.f`` when a file is added there.
 
 Why one memory
 --------------
 
-The sixteen-memory build has 164,599 cells in ``make synth``, far beyond what a release check
-should wait for at two corners, and several of its geometries (2,048 words of 40 bits or of
-8 bits, for example) have no macro in the PDK. The single-memory build has the same controller,
-register file, TAP and collar as the full one, so its timing paths are the ones that matter. The
-controller keeps its per-memory state for sixteen memories whatever ``NUM_MEMS`` is, which is why
-even this build has about 32,000 cells. The collar paths that depend on the geometry (window
-lookup, row and column mapping, stages) are laid out for the largest memory, 4,096 words.
+We lay out one memory rather than sixteen for two reasons. Several geometries of the
+sixteen-memory build (2,048 words of 40 bits or of 8 bits, for example) have no macro in the PDK,
+and its layout at two corners would take far longer than a release check should. The
+single-memory build has the same controller, register file and TAP as the full one, and one
+collar with two stages each way. The controller keeps its per-memory state for sixteen memories
+whatever ``NUM_MEMS`` is, which is why even this build has about 30,000 cells after synthesis.
+Collars of other geometries and stage counts are timed only by ``make synth`` (see
+``known_issues.rst``).
 
 Macro settings
 --------------
@@ -98,10 +99,10 @@ The figures below were printed by ``make pnr``.
      - Slow corner
      - Fast corner
    * - Worst setup slack
-     - +1.25 ns
-     - +4.37 ns
+     - +1.26 ns
+     - +4.67 ns
    * - Worst hold slack
-     - +0.45 ns
+     - +0.46 ns
      - +0.19 ns
 
 .. list-table::
@@ -110,9 +111,9 @@ The figures below were printed by ``make pnr``.
    * - Figure
      - Value
    * - Standard cells, fill excluded
-     - 35,436
+     - 33,431
    * - Standard cell area
-     - 545,556 um²
+     - 519,308 um²
    * - SRAM macros
      - 2, 515,217 um²
    * - Die
@@ -122,6 +123,6 @@ The figures below were printed by ``make pnr``.
 
 The tightest setup path at the slow corner runs from the macros' read data through the collar to
 ``func_rdata_o``, which must follow the macro output in the same cycle. The paths from
-``func_addr_i`` end at ``func_ready_o`` with 1.73 ns to spare and at the macro enables
-(``A_MEN``) with 5.26 ns. These two figures were read from the routed design with the flow's parasitics in a
-separate timing run, not printed by ``make pnr``.
+``func_addr_i`` end at ``func_ready_o`` with 2.43 ns to spare and at the macro enables
+(``A_MEN``) with 5.76 ns. These two figures were read from the routed design with the flow's
+parasitics in a separate timing run, and are not printed by ``make pnr``.
