@@ -5,9 +5,9 @@ The layout build is ``ol_mbist_macro`` in ``syn/``. It holds one ``ol_mbist`` wi
 memory of the mixed geometry (entry 0 of ``GEOM_MIXED``, 4,096 words of 32 bits, two request and
 two return stages), and its collar drives real IHP SG13G2 single-port SRAM macros from the PDK.
 The memory wrapper ``ol_sram_sg13g2`` splits the 32-bit word into two
-``RM_IHPSG13_1P_4096x16_c3_bm_bist`` macros that share the address and the enables. The macros have no spare rows or columns, so the
-repair outputs of the collar leave the block as ports, where a macro with redundancy would take
-them.
+``RM_IHPSG13_1P_4096x16_c3_bm_bist`` macros that share the address and the enables. The macros
+have no spare rows or columns, so the repair outputs of the collar leave the block as ports,
+where a macro with redundancy would take them.
 
 The top and the wrapper sit in ``syn/`` rather than ``rtl/`` because they name PDK cells, and
 ``make lint`` and ``make elab`` cover the RTL alone. ``syn/ol_mbist_macro.f`` lists the RTL and
