@@ -19,27 +19,34 @@ foreach lef [split $opt(-lefs) ,] {
 }
 
 # sources, from the file list
-# Only +incdir+ and plain file names are taken, relative to the list.
-set base [file dirname $opt(-list)]
-set sources {}
-set handle [open $opt(-list)]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim [regsub {//.*$} $line ""]]
-  if {$line eq ""} {
-    continue
-  }
-  if {[regexp {^\+incdir\+(.+)$} $line -> dirs]} {
-    foreach dir [split [string trimright $dirs +] +] {
-      read_rtl -include [file join $base $dir]
+# Only +incdir+, -F of another list and plain file names are taken, each relative to its list.
+proc read_list {list} {
+  set base [file dirname $list]
+  set sources {}
+  set handle [open $list]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
     }
-  } elseif {[string match {[-+]*} $line]} {
-    puts stderr "synth.tcl: cannot take this line of $opt(-list): $line"
-    exit 2
-  } else {
-    lappend sources [file join $base $line]
+    if {[regexp {^\+incdir\+(.+)$} $line -> dirs]} {
+      foreach dir [split [string trimright $dirs +] +] {
+        read_rtl -include [file join $base $dir]
+      }
+    } elseif {[regexp {^-F\s+(\S+)$} $line -> nested]} {
+      lappend sources {*}[read_list [file join $base $nested]]
+    } elseif {[string match {[-+]*} $line]} {
+      puts stderr "synth.tcl: cannot take this line of $list: $line"
+      exit 2
+    } else {
+      lappend sources [file join $base $line]
+    }
   }
+  close $handle
+  return $sources
 }
-close $handle
+set sources [read_list $opt(-list)]
+
 set params {}
 foreach param [split $opt(-params) ,] {
   lappend params -parameter $param
