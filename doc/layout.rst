@@ -10,8 +10,8 @@ have no spare rows or columns, so the repair outputs of the collar leave the blo
 where a macro with redundancy would take them.
 
 The top and the wrapper sit in ``syn/`` rather than ``rtl/`` because they name PDK cells, and
-``make lint`` and ``make elab`` cover the RTL alone. ``syn/ol_mbist_macro.f`` lists the RTL and
-these two files, and must follow ``rtl/ol_mbist.f`` when a file is added there.
+``make lint`` and ``make elab`` cover the RTL alone. ``syn/ol_mbist_macro.f`` takes the RTL
+from ``rtl/ol_mbist.f`` and adds these two files.
 
 Why one memory
 --------------
