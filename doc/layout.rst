@@ -21,7 +21,7 @@ sixteen-memory build (2,048 words of 40 bits or of 8 bits, for example) have no 
 and its layout at two corners would take far longer than a release check should. The
 single-memory build has the same controller, register file and TAP as the full one, and one
 collar with two stages each way. The controller keeps its per-memory state for sixteen memories
-whatever ``NUM_MEMS`` is, which is why even this build has about 30,000 cells after synthesis.
+whatever ``NUM_MEMS`` is, which is why even this build has about 31,000 cells after synthesis.
 Collars of other geometries and stage counts are timed only by ``make synth`` (see
 ``known_issues.rst``).
 
@@ -99,10 +99,10 @@ The figures below were printed by ``make pnr``.
      - Slow corner
      - Fast corner
    * - Worst setup slack
-     - +1.26 ns
-     - +4.67 ns
+     - +1.24 ns
+     - +4.32 ns
    * - Worst hold slack
-     - +0.46 ns
+     - +0.47 ns
      - +0.19 ns
 
 .. list-table::
@@ -111,9 +111,9 @@ The figures below were printed by ``make pnr``.
    * - Figure
      - Value
    * - Standard cells, fill excluded
-     - 33,431
+     - 34,749
    * - Standard cell area
-     - 519,308 um²
+     - 533,087 um²
    * - SRAM macros
      - 2, 515,217 um²
    * - Die
@@ -123,6 +123,6 @@ The figures below were printed by ``make pnr``.
 
 The tightest setup path at the slow corner runs from the macros' read data through the collar to
 ``func_rdata_o``, which must follow the macro output in the same cycle. The paths from
-``func_addr_i`` end at ``func_ready_o`` with 2.43 ns to spare and at the macro enables
-(``A_MEN``) with 5.76 ns. These two figures were read from the routed design with the flow's
+``func_addr_i`` end at ``func_ready_o`` with 1.57 ns to spare and at the macro enables
+(``A_MEN``) with 5.17 ns. These two figures were read from the routed design with the flow's
 parasitics in a separate timing run, and are not printed by ``make pnr``.
