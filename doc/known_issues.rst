@@ -27,12 +27,6 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The BIRA capture invariants are checked in simulation only
-     - The search counts every row of a slice once because the table's rows are distinct and none
-       is a must-repair row. Assertions in ``ol_bira`` check this in the unit and top-level tests,
-       and no formal proof covers the unit.
-   * - The power-up reset is the OR of the two reset inputs
-     - It can glitch when both inputs change together, and synthesis flags the reset gating.
    * - The multi-bit TCK-to-core crossing relies on its handshake
      - The timing constraints give the crossing's data no maximum-delay bound, because the clock
        groups are asynchronous.
@@ -40,6 +34,13 @@ Weaknesses
      - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
        access is not. The in-field tests check those memories with their own monitor, against
        the same scoreboard or against the reference model.
+   * - Functional writes to faulty words are not exercised during in-field repairs
+     - The soft repair and window tests keep random writes off every word that holds a fault or
+       may be moved by a repair while a run is active, so that the reference model's values stay
+       exact. Reads of those words are checked, and writes to them happen only between runs.
+       Reads of words on retention cells are not compared in ``infield_retention_select``,
+       because the macro model lets them decay with time and the reference model only at a
+       pause.
    * - The layout covers one memory
      - ``make pnr`` lays out memory 0 of the mixed geometry (4,096 words of 32 bits, two request
        and two return stages) in two SRAM macros. Collars with no request or return stage, the

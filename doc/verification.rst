@@ -718,7 +718,10 @@ to the top-level testbench as follows.
 .. code-block:: systemverilog
 
    bind ol_resp ol_resp_check #(.MEM_INDEX(MEM_INDEX), .GEOM(GEOM)) u_formal_check (
-       .queue_count_i(count_q), .track_i(1'b1), .*);
+       .queue_count_i(queue_count), .track_i(1'b1), .*);
+
+The ``ol_bira`` checker is the exception. It reads the capture slices inside the unit, and its
+invariants run in simulation as the unit's own assertions of the same names.
 
 Properties about one op or entry among many follow a single one, picked by a free input
 (``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
@@ -759,7 +762,12 @@ and the invariant must follow it.
        side of the stages, and none during resync. No window command is sent.
    * - ``ol_rst_ctrl``
      - both reset inputs change at any time, and the clock is free
-     - Both inputs low at the start.
+     - Both inputs low at the start. No input changes in the solver step of a rising clock
+       edge, as setup and hold would have it.
+   * - ``ol_bira``
+     - ``NUM_MEMS`` = 2, 256 words of 8 bits, 2 column bits (64 rows)
+     - Memories that are not built compare nothing. Compares, run starts and analysis requests
+       are otherwise free.
 
 The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
 a last bit still run to element 15.
@@ -846,9 +854,10 @@ by side and took under a minute.
      -
      - Hold and pause timing
    * - Every expectation is taken by exactly one beat in order, one compare comes per read
-       beat with the fields and expected word of its own op, and the signature folds the raw
-       reads in order (``a_queue_count``, ``a_compare_count``, ``a_idle``,
-       ``a_tracked_compare``, ``a_misr*``)
+       beat with the fields and expected word of its own op (retention mark included), a fence
+       beat pulses ``fence_o`` once, and the signature folds the raw reads in order
+       (``a_queue_count``, ``a_compare_count``, ``a_idle``, ``a_tracked_compare``, ``a_fence``,
+       ``a_misr*``)
      - ``ol_resp``
      - prove (k-induction, depth 4)
      - pass
@@ -876,13 +885,33 @@ by side and took under a minute.
      - ``ol_rst_ctrl``
      - prove (PDR, asynchronous inputs)
      - pass
-     - 1 s
-     - The latencies in edges. Metastability.
-   * - Every cover statement of a checker is reached (``*_cover.sby``)
-     - all six
-     - cover (depth 20 to 30)
+     - 2 s
+     - Metastability, and pulses shorter than a flop can take, which a model without delays
+       cannot show.
+   * - Both inputs low, also between two edges, find both internal resets asserted and both
+       sides isolated at the next edge (``a_powerup_at_once``). Each internal reset is released
+       at the third edge after its input rises and never earlier, power-up included
+       (``a_*_release_not_early``, ``a_*_release_due``)
+     - ``ol_rst_ctrl``
+     - prove (PDR, asynchronous inputs)
      - pass
-     - 1 to 12 s
+     - 2 s
+     - The assertion at the fourth edge.
+   * - The capture table never holds a row twice or a must row, no bit in more than two of its
+       rows, and no entry on the forced I/O bit. The must rows fill in order, differ, and
+       overflow only when both are taken (``a_row_once``, ``a_row_not_must``,
+       ``a_bit_two_rows``, ``a_forced_purged``, ``a_must_order``, ``a_must_distinct``,
+       ``a_must_over_full``)
+     - ``ol_bira``
+     - prove (k-induction, depth 3)
+     - pass
+     - 22 to 47 s, on a loaded machine
+     - The search and its verdicts. Other geometries.
+   * - Every cover statement of a checker is reached (``*_cover.sby``)
+     - all seven
+     - cover (depth 12 to 30)
+     - pass
+     - 1 to 12 s, ``ol_bira`` 18 to 37 s on a loaded machine
      -
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
@@ -947,6 +976,18 @@ counterexample.
      - ``a_*_iso_first``
    * - ``ol_rst_ctrl`` drops isolation together with the release
      - ``a_*_release_first``
+   * - ``ol_rst_ctrl`` takes its request from the first synchronizer flop
+     - ``a_ctrl_release_not_early``
+   * - ``ol_rst_ctrl`` holds a side in reset one edge longer while the other side enters reset
+     - ``a_ctrl_release_due``
+   * - ``ol_bira`` inserts a second bit of a table row as a new entry
+     - ``a_row_not_must``
+   * - ``ol_bira`` keeps the table entry of a row that becomes a must row
+     - ``a_row_not_must``
+   * - ``ol_bira`` never finds two table rows on one bit
+     - ``a_bit_two_rows``
+   * - ``ol_bira`` keeps the entries of the bit it forces onto the spare I/O
+     - ``a_forced_purged``
 
 Test plan
 ---------
@@ -1411,6 +1452,73 @@ fixed.
        infield_cm_soft_cycles=N max_wait=W repaired_rows=R``.
      - passing (fault-free 191,258 at 1 and 191,726 at 16, one row 192,455 and 192,535, longest
        wait 1)
+   * - ``infield_soft_repair_column_time``
+     - 1, 16
+     - Bit 9 of column 1 stuck in every fourth row of memory 0 (256 faults, written by the test),
+       soft repair on, 50% load. Both spares go in the first windows, every later failing
+       window finds no free entry, and the walk stays within 220,000 cycles and a wait of four.
+       Prints ``MEASURED infield_soft_column_cycles=N max_wait=W``.
+     - passing (193,262 cycles at 1, 194,394 at 16, longest wait 1)
+   * - ``infield_sw_repair_staying_row``
+     - 1, 16
+     - A free-row request issued when the walk saves the row as entering words, then an abort
+       once the next window saves. The request is done with entry 0, the row is restored once
+       (no second repair window), and it reads back from the spare.
+     - passing
+   * - ``infield_sw_repair_after_boundary``
+     - 1, 16
+     - A request for row 0x010 of memory 0 just after the slide from the window at 0x040 has
+       restored it. It runs as a row outside the window, with one repair window, and every read
+       of 0x040 to 0x043 matches the model.
+     - passing
+   * - ``infield_dirty_member``
+     - 1, 16
+     - A production run leaves memory 1 dirty (0 in the one-memory build), and an in-field run
+       covers its group (with memory 3 in the sixteen-memory build). The walk passes over the
+       dirty member with no test operation and the verdict none, and tests memory 3 as the
+       model predicts.
+     - passing
+   * - ``sw_repair_release_busy``
+     - 1, 16
+     - A dirty memory with a fuse repair of row 0x010 in entry 0. ``SW_REPAIR`` clears the entry
+       and the ``RELEASE`` right after it is refused with ``pslverr_o``. Once done, the outputs
+       and ``REPAIR_W0``/``W1`` show no row, the memory is still dirty, and after ``RELEASE`` a
+       rewritten word of the row reads back.
+     - passing
+   * - ``sw_repair_over_budget``
+     - 1, 16
+     - A free-row request for a memory of weight 8 under a budget of 4 is refused with no test
+       operation. With a budget of 8 the same kind of request runs its repair window.
+     - passing
+   * - ``sw_repair_row_range``
+     - 1, 16
+     - Free-row requests for the first row beyond the memory and a random one above it are
+       refused without the repair interrupt and without a test operation. Entry 0 of a dirty
+       memory beyond its rows is refused too. Outputs, ``REPAIR_W0``/``W1`` and traffic on row 0
+       stay unchanged.
+     - passing
+   * - ``infield_rerun_ucode_write``
+     - 1, 16
+     - ``soft_first_window`` from microcode bank 0, with an ``ALG`` commit to bank 1 (the same
+       program) during the first window. A write to ``UCODE0[0]`` during the repair is refused,
+       and the rerun passes.
+     - passing
+   * - ``infield_soft_repair_commit``
+     - 1, 16
+     - A commit that clears ``SOFT_REPAIR`` during the failing first window. The window still
+       repairs its row, as ``SOFT_REPAIR`` stood at its open.
+     - passing
+   * - ``sw_repair_rst_ctrl``
+     - 1, 16
+     - ``rst_ni`` at six offsets across a free-row repair window under traffic. The status reads
+       idle after the reset, the repair outputs show the row either written or not, and
+       ``REPAIR_W0``/``W1`` agree after the refresh. Every read matches the model.
+     - passing
+   * - ``infield_memrst_row_repair``
+     - 1, 16
+     - As ``infield_mem_rst_during_repair`` with a fuse repair in entry 0, so the soft repair
+       goes to entry 1 and the reset meets a rotation of a non-empty image.
+     - passing
    * - ``chain_idcode``
      - ``tb_chain``
      - After power-up, the four IDCODEs in one 128-bit scan, each with its own strap, followed by
