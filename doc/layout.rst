@@ -99,11 +99,11 @@ The figures below were printed by ``make pnr``.
      - Slow corner
      - Fast corner
    * - Worst setup slack
-     - +1.24 ns
-     - +4.32 ns
+     - +1.33 ns
+     - +4.43 ns
    * - Worst hold slack
      - +0.47 ns
-     - +0.19 ns
+     - +0.20 ns
 
 .. list-table::
    :header-rows: 1
@@ -111,9 +111,9 @@ The figures below were printed by ``make pnr``.
    * - Figure
      - Value
    * - Standard cells, fill excluded
-     - 34,749
+     - 35,219
    * - Standard cell area
-     - 533,087 um²
+     - 533,455 um²
    * - SRAM macros
      - 2, 515,217 um²
    * - Die
@@ -123,6 +123,6 @@ The figures below were printed by ``make pnr``.
 
 The tightest setup path at the slow corner runs from the macros' read data through the collar to
 ``func_rdata_o``, which must follow the macro output in the same cycle. The paths from
-``func_addr_i`` end at ``func_ready_o`` with 1.57 ns to spare and at the macro enables
-(``A_MEN``) with 5.17 ns. These two figures were read from the routed design with the flow's
+``func_addr_i`` end at ``func_ready_o`` with 1.90 ns to spare and at the macro enables
+(``A_MEN``) with 5.34 ns. These two figures were read from the routed design with the flow's
 parasitics in a separate timing run, and are not printed by ``make pnr``.
