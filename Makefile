@@ -24,6 +24,11 @@ MODEL_TIMEOUT = 300
 FORMAL_JOBS = $(wildcard dv/formal/*.sby)
 MUTANT_TABLE = dv/mutants/mutants.tsv
 MUTANT_UNITS = dv/mutants/units_enabled
+COVERAGE_LIST = dv/coverage/coverage.list
+COVERAGE_CONFIG = dv/coverage/ol_coverage.vlt
+COVERAGE_EXCLUSIONS = dv/coverage/exclusions.tsv
+COVERAGE_TARGET = 90
+COVERAGE_TIMEOUT = 600
 
 # synthesis at the slow corner, with the PDK from the environment
 PDK_STDCELL = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -33,9 +38,11 @@ RESETS = rst_ni mem_rst_ni trst_ni
 
 # open tools
 VERILATOR = verilator
+VERILATOR_COVERAGE = verilator_coverage
 SLANG = slang
 PYTHON = python3
 SBY = sby
+YOSYS = yosys
 
 # layout of one memory in SRAM macros, outside CI
 PNR_TOP = ol_mbist_macro
@@ -73,14 +80,16 @@ LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
-.PHONY: help ci lint test model-selftest elab mutants model formal synth pnr check-tools tool-versions
+.PHONY: help ci lint test model-selftest elab coverage mutants model formal synth pnr check-tools
+.PHONY: tool-versions
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
-	@echo "make ci        lint, test, elab and mutants, as CI runs them"
+	@echo "make ci        lint, test, elab, coverage, formal and mutants, as CI runs them"
 	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS)"
 	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
 	@echo "make mutants   the enabled rows of $(MUTANT_TABLE)"
 	@echo "make model     the Murphi models in dv/murphi"
 	@echo "make formal    the proofs in dv/formal, logs in $(BUILD)/formal"
@@ -88,7 +97,7 @@ help:
 	@echo "make pnr       layout of $(PNR_TOP) with its pass check, equivalence and netlist tests"
 	@echo "make check-tools, make tool-versions"
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 # lint
 lint: $(LINT_RUNS)
@@ -116,6 +125,23 @@ $(ELAB_RUNS): elab-%:
 	@echo "elab NUM_MEMS=$*"
 	$(SYNTH_LINT) -G NUM_MEMS=$*
 
+# coverage
+# One Verilator build per configuration serves every test of the list. Verilator and the C++
+# compiler both run without optimisation, because the top-level testbench becomes one very large
+# function and the optimised passes took several times longer on it.
+COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique -O0 \
+  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	$(PYTHON) dv/coverage/run.py --rtl $(RTL_F) --tb $(TB_F) --units $(UNIT_DIR) --bench $(CHAIN_F) \
+	  --model $(MODEL_C) \
+	  --config-file $(COVERAGE_CONFIG) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --known-issues doc/known_issues.rst --target $(COVERAGE_TARGET) --jobs $(JOBS) \
+	  --timeout $(COVERAGE_TIMEOUT) --verilator $(VERILATOR) --flags "$(COVERAGE_FLAGS)" \
+	  --out $(BUILD)/coverage $(COVERAGE_LIST)
+
 # mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
@@ -135,16 +161,19 @@ $(MODEL_RUNS): model-%:
 
 # Formal proofs
 # Every job runs even when another fails. A job passes only if its log ends in PASS, so an
-# error, a time-out or an undecided proof fails the target.
+# error, a time-out or an undecided proof fails the target. An induction job runs two solvers,
+# so half as many jobs as cores run at once, and each job file allows 1800 s.
+FORMAL_PARALLEL := $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
 formal:
 	@command -v $(SBY) >/dev/null || { echo "$(SBY) is not on PATH"; exit 1; }
 	@test -n "$(FORMAL_JOBS)" || { echo "no job in dv/formal"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(JOBS) -I {} $(SHELL) -c \
+	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I {} $(SHELL) -c \
 	  'name=$$(basename {} .sby); start=$$(date +%s); \
 	   $(SBY) -f -d $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; \
 	   status=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -n 1 | cut -c7-); \
-	   printf "%-20s %-8s %4ss\n" $$name "$${status:-ERROR}" $$(( $$(date +%s) - start ))' \
+	   printf "%-24s %-8s %4ss\n" $$name "$${status:-ERROR}" $$(( $$(date +%s) - start ))' \
 	  | sort | tee $(BUILD)/formal/summary.txt
 	@if grep -q -v ' PASS ' $(BUILD)/formal/summary.txt; then \
 	  echo "failed: $$(grep -v ' PASS ' $(BUILD)/formal/summary.txt | cut -d ' ' -f 1 | xargs)"; exit 1; \
@@ -168,7 +197,8 @@ pnr:
 # tools that make ci needs
 check-tools:
 	@missing=; \
-	for tool in $(VERILATOR) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(PYTHON) shuf cc; do \
+	for tool in $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(SBY) $(YOSYS) eqy \
+	  yosys-abc yices-smt2 $(PYTHON) shuf cc c++; do \
 	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
 	done; \
 	if [ -n "$$missing" ]; then echo "missing on PATH:$$missing"; exit 1; fi

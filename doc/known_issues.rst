@@ -12,9 +12,15 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Coverage target
-     - ``make coverage`` does not exist yet, so the 90% line and branch figure is not measured.
-       ``make formal`` exists and passes but is not part of ``make ci``.
+   * - Coverage figures
+     - ``make coverage`` has not completed on this tree, so the 90% line and branch figures of
+       ``rtl/`` and the hit or missed state of the top-level cover points are not measured.
+       Verilator inlines every task of the top-level testbench into one function, now a C++
+       file of 139 MB, whose compile did not finish on a machine shared with other jobs. Keeping
+       the busiest tasks out of line with ``no_inline_task`` comments in the testbench is the
+       next step. Until then ``make coverage``, and with it ``make ci``, can run past CI's time
+       limit. The chain bench is left out of the coverage runs, because Verilator's C++ for it
+       does not compile.
 
 Weaknesses
 ----------
@@ -34,6 +40,16 @@ Weaknesses
      - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
        access is not. The in-field tests check those memories with their own monitor, against
        the same scoreboard or against the reference model.
+   * - The proved restore bound is looser than the steal rule gives
+     - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
+       window, where reasoning over the steal rule gives 2 and 24. The tighter bound needs an
+       invariant on the save order of an open that the window harness does not have yet.
+   * - The window proofs leave out the repair window
+     - The window harness of ``ol_collar`` sends no ``OP_ROW_OPEN``, so the row open of software
+       repair in service is checked in simulation only, by the bound checker and the tests.
+   * - The engine and stage checkers do not run in simulation
+     - Their models are sized for the proof (indices 0 to 3, two stages each way), so they are
+       not bound into the testbenches. The collar, comparator and fail FIFO checkers are.
    * - Functional writes to faulty words are not exercised during in-field repairs
      - The soft repair and window tests keep random writes off every word that holds a fault or
        may be moved by a repair while a run is active, so that the reference model's values stay
@@ -54,14 +70,21 @@ Weaknesses
    * - No sign-off DRC or LVS of the layout
      - ``make pnr`` checks the router's own DRC only. The PDK's DRC and LVS decks are not run on
        the merged GDS.
-   * - Full Verilator build of the testbench
-     - It takes about twenty minutes and hits an internal error with ``--debug``, which the
-       coverage step will have to work around.
 
 Mutants not yet caught
 ----------------------
 
-Row 13 of the mutant table (the hold state entering the retention pass instead of the drain)
-names ``commit_last_element``, which now passes on the unchanged design. The row has not been run
-yet, so ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and
-20) were each killed in a run outside CI.
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - State
+   * - 39, the repair image held for every slot during a soft or row repair
+     - Survives every soft-repair and in-service repair test tried, and eqy finds it different
+       from the unit. A test that reads back the repair words of the other memories and fields
+       after a soft repair is needed. Until then ``make mutants`` fails.
+   * - 36, a loop bound of the BIRA slice checks
+     - Changes only code that feeds assertions, so its row names eqy, but the proof did not
+       finish here (see "Mutants" in the verification document). ``make mutants`` runs it again.
+   * - 34, the reset value of the in-field repair event
+     - Waived. No listed test reads ``IRQ_STATUS`` straight after ``rst_ni`` before clearing it.

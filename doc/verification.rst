@@ -700,7 +700,7 @@ proof harness in ``dv/formal/<unit>_check.sv`` and a job file ``dv/formal/<unit>
 formal`` runs every job file in that folder from the repository root, which the paths in the job
 files assume. It keeps one work folder and log per job in ``build/formal``, prints one line per
 job and fails unless every job ends in PASS. An error, a time-out or an undecided proof is a
-failure. The target is not part of ``make ci``.
+failure. ``make ci`` runs it.
 
 Checkers and harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -722,6 +722,14 @@ to the top-level testbench as follows.
 
 The ``ol_bira`` checker is the exception. It reads the capture slices inside the unit, and its
 invariants run in simulation as the unit's own assertions of the same names.
+
+The collar, comparator and fail FIFO checkers are bound into every simulation that holds
+their unit by ``dv/formal/ol_collar_bind.sv``, ``ol_resp_bind.sv`` and ``ol_diag_bind.sv``,
+which the file lists of the top-level and collar testbenches name. Every test therefore runs
+their properties, on the simulator and in the coverage build. In simulation ``track_i`` is tied
+high, so the collar checker follows each op in turn and the other two follow the first entry of
+a run. The engine and stage checkers are not bound, because their models are sized for the
+proof (indices 0 to 3, two stages each way).
 
 Properties about one op or entry among many follow a single one, picked by a free input
 (``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
@@ -768,6 +776,16 @@ and the invariant must follow it.
      - ``NUM_MEMS`` = 2, 256 words of 8 bits, 2 column bits (64 rows)
      - Memories that are not built compare nothing. Compares, run starts and analysis requests
        are otherwise free.
+   * - ``ol_collar`` with in-field windows (``ol_collar_order_check.sv``)
+     - 16 words of 2 bits, 1 column bit
+     - The controller sends ops as it would: one of the seven kinds, no more than
+       ``QUEUE_DEPTH`` without a credit, none in a cycle of claim, finish or ``release_svc``
+       and none after a flush until the collar is test-idle. In service an open is aligned and
+       in range while no window is open, a slide keeps the window in range, a close follows an
+       open, and indexed ops and fences go only to an open window, indexed ops only to its
+       eight words. In claimed mode only indexed ops and fences are sent. A claim comes only
+       while the collar is test-idle with nothing queued, and a finish only with nothing
+       queued. ``ctrl_reset_i``, ``resync`` and the functional port are free.
 
 The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
 a last bit still run to element 15.
@@ -775,8 +793,10 @@ a last bit still run to element 15.
 Results
 ~~~~~~~
 
-Times are wall-clock times of one job alone on eight cores. ``make formal`` runs the jobs side
-by side and took under a minute.
+Times are wall-clock times of one job alone on eight cores. ``make formal`` runs half as many
+jobs side by side as there are cores, because an induction job runs two solvers, and every job
+file allows 1800 s. On a loaded machine the collar and engine jobs took up to three minutes, and
+the collar job over five minutes at a load average near 140.
 
 .. list-table::
    :header-rows: 1
@@ -907,12 +927,60 @@ by side and took under a minute.
      - pass
      - 22 to 47 s, on a loaded machine
      - The search and its verdicts. Other geometries.
+   * - With in-field windows, the macro port has one user in every cycle and mode. A
+       functional access carries the request's own fields, test ops take the port only in
+       service or once owned, and window saves and restores only in service
+       (``a_port_*`` of ``ol_collar_order_check``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     - 30 s, one job for these three rows
+     - Data of functional accesses served from the shadow buffer
+   * - Ops reach the macro in queue order. At its credit every op accesses the macro exactly
+       when it is an in-range read or write, at its own mapped address, in its direction and
+       with a full mask (``a_order_access``, ``a_order_addr``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     -
+     - Test data values
+   * - One credit per queued op and never more, the queue count equals the ops not yet
+       credited, and the queue is empty whenever the collar is test-idle
+       (``a_credit_queued``, ``a_queue_count``, ``a_idle_empty``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     -
+     - Register stages
+   * - A restore, from a close at the queue head or the collar's own after a flush, goes at
+       most 3 cycles without a write whatever the functional side requests, and every word of
+       the window is back in service within 32 cycles of its start (``a_restore_*``)
+     - ``ol_collar`` with windows
+     - prove (k-induction, depth 6)
+     - pass
+     - 31 s
+     - Slides, whose restores share the bound but are not counted
    * - Every cover statement of a checker is reached (``*_cover.sby``)
-     - all seven
+     - all eight
      - cover (depth 12 to 30)
      - pass
      - 1 to 12 s, ``ol_bira`` 18 to 37 s on a loaded machine
      -
+
+Together these cover what random simulation reaches least easily. In-order delivery through
+the collar queue is ``a_order_*`` of the window harness, and the engine's own order is
+``a_order_*`` of ``ol_march``. Exclusive ownership of the macro port is ``a_port_*`` of both
+collar jobs. Nothing is lost or duplicated in the credits (``a_credit_*`` of ``ol_march`` and of
+the collar jobs, ``a_staged_credit``), in the expectation queue (``a_queue_count``,
+``a_compare_count`` and ``a_tracked_compare`` of ``ol_resp``) or in the fail FIFO (``a_order``,
+``a_count`` and ``a_retire`` of ``ol_diag``). Progress of a window's restore under a functional
+request in every cycle is ``a_restore_*``. The restore bound follows from three properties that
+the induction proves together: no more than 3 cycles pass between restore writes, the cycles
+of a restore are at most 4 per word written plus the current stall, and the words written plus
+the words still live never exceed 8. A restore of a full window therefore takes at most 32
+cycles. A bound of 2 cycles between writes failed the induction only from a state in which the
+first word to restore still waited for its save data. No invariant rules that state out yet,
+so 3 is the proved figure.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
@@ -976,6 +1044,10 @@ counterexample.
      - ``a_*_iso_first``
    * - ``ol_rst_ctrl`` drops isolation together with the release
      - ``a_*_release_first``
+   * - ``ol_collar`` loads the queue head from two entries past the one dequeued
+     - ``a_order_access`` (24 cycles of bounded checking)
+   * - ``ol_collar`` steals the port only after four blocked cycles
+     - ``a_restore_stall`` (16 cycles of bounded checking)
    * - ``ol_rst_ctrl`` takes its request from the first synchronizer flop
      - ``a_ctrl_release_not_early``
    * - ``ol_rst_ctrl`` holds a side in reset one edge longer while the other side enters reset
@@ -988,6 +1060,188 @@ counterexample.
      - ``a_bit_two_rows``
    * - ``ol_bira`` keeps the entries of the bit it forces onto the spare I/O
      - ``a_forced_purged``
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` and reports every cover point.
+The simulator counts no line or branch coverage, so the target builds the testbenches with
+Verilator instead. ``dv/coverage/run.py`` builds each testbench of ``dv/coverage/coverage.list``
+once: the top-level testbench at ``NUM_MEMS`` 16 and the three unit testbenches. Every run of the list then starts the build of its testbench with ``+test=``
+and ``+seed=``, and with ``+verilator+rand+reset+2`` so that registers and memories start from
+values drawn from the seed. A run passes as it does in the simulator, by its ``TEST PASSED``
+line and no error.
+
+The list holds every test of ``dv/tests/tests.list`` once, at ``NUM_MEMS`` 16 or on its own
+testbench, with the seed of its first line there. The one-memory build is left out. Its RTL is
+the same code at a smaller size, and a second top-level build would add its whole build time.
+The chain of four instances is left out too, because Verilator 5.052 writes a struct type of
+the macro model once per instance of the chain's node into one header, and the C++ compiler
+refuses the second definition.
+
+``verilator_coverage`` merges the runs' data into ``build/coverage/merged.dat`` and writes
+annotated sources to ``build/coverage/annotated``. The script reads the merged file and folds
+all instances of a module together: a line counts as hit when any block that contains it ran
+in any instance, and a branch is each arm of an ``if`` or ``case`` that Verilator counts. The
+testbenches, models and bound checkers are excluded in ``dv/coverage/ol_coverage.vlt``, so
+the figures are of ``rtl/`` only. Lines whose text is listed in ``dv/coverage/exclusions.tsv``
+leave the counts, each with its reason. The target is 90% of lines and 90% of branches in every
+file and in total. A figure below it must be named in ``doc/known_issues.rst``, or the target
+fails. A missing tool, a failed build or run, or a line of the merged file that the script
+cannot read also fails it. The report ends with every cover statement, the ``OL_COVER``
+properties of the RTL and the cover statements of the bound checkers, as hit or missed. The
+testbenches have no covergroups.
+
+Build time
+~~~~~~~~~~
+
+The full Verilator build of the top-level testbench took about twenty minutes before this
+target existed. We tried the following on the 16-memory build. The machine was heavily loaded
+by other jobs during these runs (load average above 100 on eight cores), so the times are long
+and only the sizes compare well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Result
+   * - Verilator's ``-O0``, ``-O0`` for the C++ compiler, line and user coverage
+     - Verilator wrote a C++ file of 67 MB whose 882,117 lines are a single function, the
+       initial block that runs the tests. Every task and function of the testbench was inlined
+       at each call, for example the failure report 6,278 times. The compiler had used 4
+       minutes of CPU and 5 GB after 22 minutes and was stopped. ``--output-split`` splits
+       files and so leaves this function whole. ``--output-split-cfuncs`` was not tried.
+   * - ``no_inline -task`` in a configuration file
+     - Refused by Verilator 5.052 ("Unsupported: no_inline for tasks").
+   * - ``public -module "tb" -task "*"``
+     - Refused, because the pattern also takes the DPI imports of the testbench.
+   * - ``public`` by name for every task and function of ``tb`` and every function of
+       ``ol_tb_pkg``, which keeps them out of line
+     - Verilator itself had not finished after 5 minutes of CPU and 2.8 GB, against about a
+       minute and a half for the default build, and the 1800 s build time-out ended it. Not
+       kept.
+   * - ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1`` and ``-O1`` for Verilator
+     - Tried only together with ``public`` above, so no result of its own.
+   * - ``--x-assign unique --x-initial unique``
+     - Kept, so that ``+verilator+rand+reset+2`` draws the initial values from the seed as the
+       simulator's random start does. No effect on the build time was measured.
+   * - One build per configuration shared by every test through ``+test=``
+     - The testbench already chose its test at run time, so every run of a build reuses it.
+   * - The unit testbenches with the same options
+     - 186 s (``ol_march_tb``) to 401 s (``ol_bira_tb``) under the same load.
+
+``make coverage`` therefore builds with Verilator's ``-O0`` and ``-O0`` for every C++ file, and
+allows each build 3600 s. Verilator's own optimisation on the same build had used more than 6
+minutes of CPU without finishing, where ``-O0`` took about a minute and a half. With the tests
+added since, the file that holds the test function has grown to 139 MB, and its compile did not
+finish here. The ``--debug`` internal error seen before was not met,
+because the target does not use ``--debug``. Keeping the busiest testbench tasks out of line with
+Verilator's ``no_inline_task`` comment inside each task is the next step to try.
+
+Results
+~~~~~~~
+
+The full target has not yet completed on this tree, so the 90% figures are not measured (see
+the known-issues list). ``dv/coverage/run.py`` with the options of ``make coverage``, run on
+the eight unit-testbench lines of the test list alone before the soft-repair changes, gave the
+figures below for the files those testbenches hold. They show that the flow works end to end
+and are not the target's figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/ol_bira.sv``
+     - 114 of 118 (96.6%)
+     - 42 of 42 (100%)
+   * - ``rtl/ol_collar.sv``
+     - 138 of 140 (98.6%)
+     - 55 of 58 (94.8%)
+   * - ``rtl/ol_collar_window.sv``
+     - 55 of 55 (100%)
+     - 32 of 32 (100%)
+   * - ``rtl/ol_march.sv``
+     - 113 of 123 (91.9%)
+     - 52 of 58 (89.7%)
+   * - ``rtl/ol_pkg.sv``
+     - 27 of 30 (90.0%)
+     - 6 of 6 (100%)
+
+That run hit 21 of its 27 cover points. ``c_must_over`` of ``ol_bira`` and ``c_boundary``,
+``c_fifo_stall`` and ``c_inject_held`` of ``ol_march`` were missed by the unit tests alone, as
+were ``c_restore_loaded`` and ``c_stall`` of the collar checker, which the checker no longer
+has.
+
+Mutants
+-------
+
+A mutant is a one-line fault of the RTL that some test must catch. ``dv/mutants/mutants.tsv``
+holds one row per mutant with its unit, file, line, old and new text and the test that is to
+catch it. ``dv/mutants/draw.py`` drew the first thirty lines with ``shuf`` from a fixed seed,
+half of them from control logic (assignments in ``always`` blocks and ``if`` and ``case``
+conditions) and half from the rest, and picked each fault from a fixed list of operators:
+inverted condition, swapped ``==`` and ``!=``, a constant off by one, swapped ``&&`` and ``||``,
+a dropped term, a bit stuck at one and a swapped state name. A later draw only adds rows. It can
+be limited to some units and to the lines changed since a commit, for example::
+
+   python3 dv/mutants/draw.py --count 6 --seed olivenite-2 --units ol_bira --since 54e0b37
+
+``make mutants`` applies each row of a unit listed in ``dv/mutants/units_enabled`` to a copy
+of ``rtl/`` under ``build/mutants`` and runs the row's test in every configuration that the
+test list gives it. First it runs every named test on the unchanged RTL, and stops if one of
+them fails. A row is killed when its test fails by its own check, an assertion (the bound
+formal checkers included) or the testbench's cycle watchdog. A row that survives without a
+waiver fails the target. So does a row that cannot be judged: its line is gone, the copy does
+not build, or the runner's wall-clock time-out ended the test. Such a row leaves the table. A
+line that moved is found by its text if that text is unique in the file, and otherwise its line
+number must be updated. At most two rows may be waived, each with its reason in the status
+column.
+
+A row whose test column says ``eqy`` is not simulated. The script reads the unit and its
+mutated copy as synthesis reads them, so the assertion code leaves both, and eqy must prove the
+two equivalent. Rows 36 and 37 change only code that feeds assertions (a loop bound of the BIRA
+slice checks and a term of a window assertion), so no test can catch them and they are proved
+this way instead.
+
+Results
+~~~~~~~
+
+The rows below were judged by ``make mutants``, on the whole table before the soft-repair
+changes merged and on subsets of rows afterwards, with the test time-out raised to 1500 s on
+the loaded machine. Row 34 is waived with its reason in the table, as row 10 is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - The thirty rows of the first draw, before the soft-repair merge
+     - 29 killed, row 10 waived
+   * - ``ol_sched`` rows 6, 8, 9, 11, 12, 13 and 20, after the merge
+     - all killed
+   * - Row 33 (``sw_repair_in_service``) and row 38 (``sw_repair_offline``)
+     - killed
+   * - Row 35
+     - did not build (a stuck bit on an enumerated result) and left the table, and row 39
+       was drawn in its place
+   * - Row 37
+     - proved equivalent by eqy (102 partitions)
+   * - Row 36
+     - not yet judged. eqy had proved 664 of about 4,000 partitions of ``ol_bira`` when it was
+       stopped, and a run with every partition merged into one did not finish in 900 s
+   * - Row 34
+     - survived ``rst_first_cycle``, ``infield_soft_repair_after_rst``, ``rst_mid_batch``,
+       ``infield_rst_ctrl`` and ``bira_status_clear``
+   * - Row 39
+     - survived ``infield_soft_repair``, ``sw_repair_in_service`` and
+       ``boot_during_soft_repair``, ``infield_soft_repair_in_spare``,
+       ``infield_soft_repair_exhausted``, ``infield_soft_repair_spare_fail``,
+       ``infield_window_edge_soft_repair``, ``sw_repair_live_window``,
+       ``infield_cm_time_soft_repair``, ``infield_soft_repair_after_rst`` and
+       ``infield_mem_rst_during_repair``. eqy found the unit and
+       the mutant different within 2 cycles from a free start, so the row needs a new test
 
 Test plan
 ---------
