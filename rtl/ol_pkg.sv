@@ -65,24 +65,38 @@ package ol_pkg;
     logic [1:0] rsp_stages;
   } geom_t;
 
+  function automatic geom_t geom(input int unsigned addr_bits, input int unsigned data_width,
+                                 input int unsigned col_bits, input int unsigned req_stages,
+                                 input int unsigned rsp_stages);
+    geom = '{
+        addr_bits: 4'(addr_bits),
+        data_width: 7'(data_width),
+        col_bits: 2'(col_bits),
+        req_stages: 2'(req_stages),
+        rsp_stages: 2'(rsp_stages)
+    };
+  endfunction
+
   // Sixteen memories of mixed geometry, the default build
-  localparam geom_t [MAX_MEMS-1:0] GEOM_MIXED = '{
-      15: '{addr_bits: 4'd11, data_width: 7'd40, col_bits: 2'd2, req_stages: 2'd2, rsp_stages: 2'd1},
-      14: '{addr_bits: 4'd9, data_width: 7'd16, col_bits: 2'd1, req_stages: 2'd1, rsp_stages: 2'd2},
-      13: '{addr_bits: 4'd12, data_width: 7'd8, col_bits: 2'd2, req_stages: 2'd0, rsp_stages: 2'd0},
-      12: '{addr_bits: 4'd10, data_width: 7'd64, col_bits: 2'd2, req_stages: 2'd2, rsp_stages: 2'd2},
-      11: '{addr_bits: 4'd8, data_width: 7'd24, col_bits: 2'd2, req_stages: 2'd1, rsp_stages: 2'd1},
-      10: '{addr_bits: 4'd9, data_width: 7'd64, col_bits: 2'd1, req_stages: 2'd0, rsp_stages: 2'd0},
-      9: '{addr_bits: 4'd11, data_width: 7'd8, col_bits: 2'd1, req_stages: 2'd2, rsp_stages: 2'd2},
-      8: '{addr_bits: 4'd10, data_width: 7'd32, col_bits: 2'd2, req_stages: 2'd1, rsp_stages: 2'd2},
-      7: '{addr_bits: 4'd8, data_width: 7'd48, col_bits: 2'd2, req_stages: 2'd2, rsp_stages: 2'd1},
-      6: '{addr_bits: 4'd12, data_width: 7'd16, col_bits: 2'd1, req_stages: 2'd0, rsp_stages: 2'd1},
-      5: '{addr_bits: 4'd9, data_width: 7'd32, col_bits: 2'd2, req_stages: 2'd1, rsp_stages: 2'd0},
-      4: '{addr_bits: 4'd11, data_width: 7'd64, col_bits: 2'd2, req_stages: 2'd0, rsp_stages: 2'd2},
-      3: '{addr_bits: 4'd10, data_width: 7'd16, col_bits: 2'd1, req_stages: 2'd2, rsp_stages: 2'd0},
-      2: '{addr_bits: 4'd13, data_width: 7'd64, col_bits: 2'd2, req_stages: 2'd1, rsp_stages: 2'd1},
-      1: '{addr_bits: 4'd8, data_width: 7'd8, col_bits: 2'd1, req_stages: 2'd0, rsp_stages: 2'd0},
-      0: '{addr_bits: 4'd12, data_width: 7'd32, col_bits: 2'd2, req_stages: 2'd2, rsp_stages: 2'd2}
+  // Memory 15 comes first, because a concatenation fills from the top index. An indexed
+  // assignment pattern would read better, but tools disagree on how it maps a packed array.
+  localparam geom_t [MAX_MEMS-1:0] GEOM_MIXED = {
+    geom(11, 40, 2, 2, 1),  // memory 15
+    geom(9, 16, 1, 1, 2),  // memory 14
+    geom(12, 8, 2, 0, 0),  // memory 13
+    geom(10, 64, 2, 2, 2),  // memory 12
+    geom(8, 24, 2, 1, 1),  // memory 11
+    geom(9, 64, 1, 0, 0),  // memory 10
+    geom(11, 8, 1, 2, 2),  // memory 9
+    geom(10, 32, 2, 1, 2),  // memory 8
+    geom(8, 48, 2, 2, 1),  // memory 7
+    geom(12, 16, 1, 0, 1),  // memory 6
+    geom(9, 32, 2, 1, 0),  // memory 5
+    geom(11, 64, 2, 0, 2),  // memory 4
+    geom(10, 16, 1, 2, 0),  // memory 3
+    geom(13, 64, 2, 1, 1),  // memory 2
+    geom(8, 8, 1, 0, 0),  // memory 1
+    geom(12, 32, 2, 2, 2)   // memory 0
   };
 
   // Addressing and data backgrounds
