@@ -63,6 +63,7 @@ struct log_entry {
   int addr;
   int element;
   int step;
+  int retention;
   uint64_t mask;
 };
 
@@ -91,6 +92,7 @@ struct memory {
   int ff_addr;
   int ff_element;
   int ff_step;
+  int ff_retention;
   uint64_t ff_expected;
   uint64_t ff_actual;
   uint64_t misr;
@@ -105,6 +107,9 @@ static unsigned ucode_ram[2][NUM_ELEMS];
 static struct log_entry *fail_log;
 static int log_count;
 static int log_capacity;
+
+static int run_retention;
+static uint64_t kept_failmap[MAX_MEMS][MAX_ROWS];
 
 static int bira_rows[SPARE_ROWS] = {-1, -1};
 static int bira_io = -1;
@@ -1070,6 +1075,7 @@ static void append_log(int mem, int addr, int element, int step, uint64_t mask)
   entry->addr = addr;
   entry->element = element;
   entry->step = step;
+  entry->retention = run_retention;
   entry->mask = mask;
 }
 
@@ -1094,6 +1100,7 @@ static void compare(int m, int addr, int element, int step, uint64_t expected, i
     mem->ff_addr = addr;
     mem->ff_element = element;
     mem->ff_step = step;
+    mem->ff_retention = run_retention;
     mem->ff_expected = expected;
     mem->ff_actual = actual;
   }
@@ -1173,7 +1180,7 @@ int olm_run(int mem_mask, int alg, int background, int either_down, int addr_mod
     if ((mem_mask >> m) & 1) {
       mem->verdict = OL_VERDICT_PASS;
       mem->ff_valid = 0;
-      mem->ff_addr = mem->ff_element = mem->ff_step = 0;
+      mem->ff_addr = mem->ff_element = mem->ff_step = mem->ff_retention = 0;
       mem->ff_expected = mem->ff_actual = 0;
       mem->misr = 0;
       memset(mem->failmap, 0, sizeof mem->failmap);
@@ -1182,6 +1189,7 @@ int olm_run(int mem_mask, int alg, int background, int either_down, int addr_mod
   if (log_en) {
     log_count = 0;
   }
+  run_retention = alg == OL_ALG_RETENTION;
 
   for (element = 0; element < NUM_ELEMS; element++) {
     unsigned word = (unsigned)olm_program_word(alg, element);
@@ -1224,7 +1232,8 @@ int olm_run_infield(int mem, int alg, int background, int either_down)
   words = words_of(target);
   target->verdict = OL_VERDICT_PASS;
   target->ff_valid = 0;
-  target->ff_addr = target->ff_element = target->ff_step = 0;
+  target->ff_addr = target->ff_element = target->ff_step = target->ff_retention = 0;
+  run_retention = alg == OL_ALG_RETENTION;
   target->ff_expected = target->ff_actual = 0;
   target->misr = 0;
   memset(target->failmap, 0, sizeof target->failmap);
@@ -1378,6 +1387,62 @@ long long olm_log_mask(int i)
 {
   const struct log_entry *entry = log_at(i, "olm_log_mask");
   return entry ? (long long)entry->mask : 0;
+}
+
+/* Retention marks: a compare of the retention program, whether the option's pass or the program
+   selected alone, offline or in-field, carries the retention bit in FF_INFO and in its fail FIFO
+   entry */
+int olm_ff_retention(int mem)
+{
+  const struct memory *entry = record(mem, "olm_ff_retention");
+  return entry ? entry->ff_retention : -1;
+}
+
+int olm_log_retention(int i)
+{
+  const struct log_entry *entry = log_at(i, "olm_log_retention");
+  return entry ? entry->retention : -1;
+}
+
+/* Fail map over the programs of one batch, which the retention option runs as two calls of
+   olm_run. The map is also written back, so that olm_bira_exhaustive searches the whole batch. */
+void olm_failmap_keep(int mem, int restart)
+{
+  int row;
+
+  if (!valid_mem(mem, "olm_failmap_keep")) {
+    return;
+  }
+  for (row = 0; row < MAX_ROWS; row++) {
+    kept_failmap[mem][row] = (restart ? 0 : kept_failmap[mem][row]) | mems[mem].failmap[row];
+    mems[mem].failmap[row] = kept_failmap[mem][row];
+  }
+}
+
+/* 1 if the repair covers every failing cell of the kept map: the cell's row is a spare row or
+   its bit is the spare I/O */
+int olm_repair_covers(int mem, int row0_en, int row0, int row1_en, int row1, int io_en, int io)
+{
+  const struct memory *entry;
+  uint64_t io_mask;
+  int rows;
+  int row;
+
+  if (!valid_mem(mem, "olm_repair_covers")) {
+    return -1;
+  }
+  entry = &mems[mem];
+  rows = words_of(entry) >> entry->col_bits;
+  io_mask = io_en && io < 64 ? 1ull << io : 0;
+  for (row = 0; row < rows; row++) {
+    if ((row0_en && row == row0) || (row1_en && row == row1)) {
+      continue;
+    }
+    if (kept_failmap[mem][row] & ~io_mask) {
+      return 0;
+    }
+  }
+  return 1;
 }
 
 /* Redundancy */

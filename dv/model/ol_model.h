@@ -45,6 +45,8 @@ int olm_log_addr(int i);
 int olm_log_element(int i);
 int olm_log_step(int i);
 long long olm_log_mask(int i);
+int olm_ff_retention(int mem);
+int olm_log_retention(int i);
 
 /* Redundancy */
 void olm_failmap_clear(int mem);
@@ -52,6 +54,8 @@ void olm_failmap_add(int mem, int addr, long long mask);
 int olm_bira_exhaustive(int mem);
 int olm_bira_row(int k);
 int olm_bira_io(void);
+void olm_failmap_keep(int mem, int restart);
+int olm_repair_covers(int mem, int row0_en, int row0, int row1_en, int row1, int io_en, int io);
 
 int olm_fuse_word(int index, int valid_record, int row0_en, int row0, int row1_en, int row1,
                   int io_en, int io);

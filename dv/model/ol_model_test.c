@@ -477,6 +477,36 @@ static void test_retention(void)
   expect_pass("retention under March C-", 0);
 }
 
+/* Retention marks and the kept fail map */
+static void test_retention_marks(void)
+{
+  int i;
+
+  setup_default();
+  load_text("0 sa1 100.0\n0 ret 200.1 0 1000\n");
+  olm_set_retention_delay(1000);
+  march_cm(1);
+  olm_failmap_keep(0, 1);
+  expect("retention mark, March C- record", olm_ff_retention(0), 0);
+  olm_run(1, OL_ALG_ROM, OL_BG_SOLID, 0, 0, 0, 1);
+  for (i = 0; i < olm_log_count(); i++) {
+    expect("retention mark, March C- entry", olm_log_retention(i), 0);
+  }
+  olm_run(1, OL_ALG_RETENTION, OL_BG_SOLID, 0, 0, 0, 1);
+  olm_failmap_keep(0, 0);
+  expect("retention mark, retention pass record", olm_ff_retention(0), 1);
+  expect("retention mark, retention pass entries", olm_log_count(), 2);
+  for (i = 0; i < olm_log_count(); i++) {
+    expect("retention mark, retention pass entry", olm_log_retention(i), 1);
+  }
+
+  expect("kept map, no repair", olm_repair_covers(0, 0, 0, 0, 0, 0, 0), 0);
+  expect("kept map, row of 100 only", olm_repair_covers(0, 1, 100 >> 2, 0, 0, 0, 0), 0);
+  expect("kept map, both rows", olm_repair_covers(0, 1, 100 >> 2, 1, 200 >> 2, 0, 0), 1);
+  expect("kept map, row of 200 and I/O 0", olm_repair_covers(0, 0, 0, 1, 200 >> 2, 1, 0), 1);
+  expect("kept map search", olm_bira_exhaustive(0), 1);
+}
+
 /* Single accesses and the order of effects within one write */
 static void test_accesses(void)
 {
@@ -791,6 +821,7 @@ int main(int argc, char **argv)
   test_misr();
   test_repair();
   test_retention();
+  test_retention_marks();
   test_accesses();
   test_loader();
   test_bad_arguments();
