@@ -9,65 +9,19 @@ localparam int WINDOW_SLIDE = 4;
 
 int infield_group_shadow;
 int infield_group_active;
-longint infield_refused[MAX_MEMS];
-longint infield_test_cycles[MAX_MEMS][$];
 bit avoid_traffic_stop;
 
 //-------------------------------------------------------------------------------------------------
 // Checking
 
-// A redirected word is served from the shadow buffer without a macro access, which the shared
-// monitor reports as a lost transfer. Memories that take part in an in-field run are therefore
-// checked here instead: every accepted read against the scoreboard, every refusal counted, and
-// every macro access that no accepted transfer explains logged as a test operation.
-task automatic infield_watch(int m);
-  virtual ol_func_if vif;
-  bit prev_transfer;
-  bit prev_we;
-  int prev_addr;
-  longint unsigned prev_wdata;
-  longint unsigned prev_bmask;
-  bit prev_men;
-  int prev_mem_addr;
-  vif = func_vifs[m];
-  monitors[m].enabled = 1'b0;
-  prev_transfer = 1'b0;
-  prev_men = 1'b0;
-  forever begin
-    @(vif.mon);
-    if (!vif.rst_n) begin
-      prev_transfer = 1'b0;
-      prev_men = 1'b0;
-      continue;
-    end
-
-    if (prev_transfer) begin
-      if (vif.mon.err) infield_refused[m]++;
-      else if (prev_we) scoreboards[m].write(prev_addr, prev_wdata, prev_bmask);
-      else scoreboards[m].check_read(prev_addr, vif.mon.rdata);
-    end
-    if (prev_men && !(prev_transfer && !vif.mon.err && prev_mem_addr == prev_addr))
-      infield_test_cycles[m].push_back(cycle_now() - 1);
-
-    prev_transfer = vif.mon.req && vif.mon.ready;
-    prev_we = vif.mon.we;
-    prev_addr = int'(vif.mon.addr);
-    prev_wdata = vif.mon.wdata;
-    prev_bmask = vif.mon.bmask;
-    prev_men = vif.mon.men;
-    prev_mem_addr = int'(vif.mon.mem_addr);
-  end
-endtask
-
+// The shared monitor checks every memory. For the members of a run we also keep the cycles of
+// their test-side accesses.
 task automatic watch_members(int mask);
   for (int m = 0; m < NUM_MEMS; m++) begin
-    automatic int k = m;
     if (!((mask >> m) & 1)) continue;
-    fork
-      infield_watch(k);
-    join_none
+    monitors[m].test_cycles.delete();
+    monitors[m].record_test_cycles = 1'b1;
   end
-  #0;
 endtask
 
 // Random traffic on one memory that never touches one word, through the directed queue
@@ -101,16 +55,17 @@ endfunction
 function automatic int ops_between(int m, longint from_cycle, longint to_cycle);
   int count;
   count = 0;
-  for (int i = 0; i < infield_test_cycles[m].size(); i++)
-    if (infield_test_cycles[m][i] >= from_cycle && infield_test_cycles[m][i] <= to_cycle) count++;
+  foreach (monitors[m].test_cycles[i])
+    if (monitors[m].test_cycles[i] >= from_cycle && monitors[m].test_cycles[i] <= to_cycle)
+      count++;
   return count;
 endfunction
 
 task automatic check_no_refusals(int mask);
   for (int m = 0; m < NUM_MEMS; m++)
-    if (((mask >> m) & 1) && infield_refused[m] != 0)
+    if (((mask >> m) & 1) && scoreboards[m].refused_reads + scoreboards[m].refused_writes != 0)
       tb_fail($sformatf("memory %0d: %0d functional requests refused while in service", m,
-                        infield_refused[m]));
+                        scoreboards[m].refused_reads + scoreboards[m].refused_writes));
 endtask
 
 //-------------------------------------------------------------------------------------------------
@@ -166,7 +121,7 @@ function automatic void predict_infield();
 endfunction
 
 task automatic start_infield();
-  for (int m = 0; m < NUM_MEMS; m++) infield_test_cycles[m].delete();
+  for (int m = 0; m < NUM_MEMS; m++) monitors[m].test_cycles.delete();
   reg_write(ra("CMD"), CMD_RUN_INFIELD);
   last_cmd_cycle = apb.last_cycle;
 endtask
@@ -231,9 +186,9 @@ task automatic test_infield_cm_time();
   tb_check(traffic[0].max_wait <= 4,
            $sformatf("a functional request waited %0d cycles", traffic[0].max_wait));
   expected_ops = expected_test_ops(0, ALG_ROM);
-  tb_check(infield_test_cycles[0].size() == expected_ops,
+  tb_check(monitors[0].test_cycles.size() == expected_ops,
            $sformatf("%0d test operations reached memory 0, expected %0d",
-                     infield_test_cycles[0].size(), expected_ops));
+                     monitors[0].test_cycles.size(), expected_ops));
   check_service_state(0, "state after the in-field run");
 
   stop_traffic();
@@ -447,24 +402,24 @@ task automatic test_infield_group_budget();
     longint expected_ops;
     m = members[i];
     if (expect_verdict[m] == VERDICT_SKIPPED) begin
-      tb_check(infield_test_cycles[m].size() == 0,
+      tb_check(monitors[m].test_cycles.size() == 0,
                $sformatf("skipped memory %0d got %0d test operations", m,
-                         infield_test_cycles[m].size()));
+                         monitors[m].test_cycles.size()));
       continue;
     end
     expected_ops = expected_test_ops(m, active_cfg.alg);
     tb_check(expect_verdict[m] == VERDICT_PASS,
              $sformatf("model predicts verdict %0d for memory %0d", expect_verdict[m], m));
-    tb_check(infield_test_cycles[m].size() == expected_ops,
+    tb_check(monitors[m].test_cycles.size() == expected_ops,
              $sformatf("%0d test operations reached memory %0d, expected %0d",
-                       infield_test_cycles[m].size(), m, expected_ops));
-    if (infield_test_cycles[m].size() == 0) continue;
-    $display("memory %0d: test operations from cycle %0d to %0d", m, infield_test_cycles[m][0],
-             infield_test_cycles[m][$]);
-    tb_check(infield_test_cycles[m][0] > previous_last,
+                       monitors[m].test_cycles.size(), m, expected_ops));
+    if (monitors[m].test_cycles.size() == 0) continue;
+    $display("memory %0d: test operations from cycle %0d to %0d", m, monitors[m].test_cycles[0],
+             monitors[m].test_cycles[$]);
+    tb_check(monitors[m].test_cycles[0] > previous_last,
              $sformatf("memory %0d started at cycle %0d, before the previous member ended at %0d",
-                       m, infield_test_cycles[m][0], previous_last));
-    previous_last = infield_test_cycles[m][$];
+                       m, monitors[m].test_cycles[0], previous_last));
+    previous_last = monitors[m].test_cycles[$];
   end
   for (int m = 0; m < NUM_MEMS; m++) begin
     if ((member_mask >> m) & 1) continue;

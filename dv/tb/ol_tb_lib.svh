@@ -28,6 +28,7 @@ typedef struct {
   int ff_addr;
   int ff_element;
   int ff_step;
+  bit ff_retention;
   longint unsigned ff_expected;
   longint unsigned ff_actual;
   longint unsigned misr;
@@ -38,8 +39,12 @@ typedef struct {
   int addr;
   int element;
   int step;
+  bit retention;
   longint unsigned mask;
 } tb_log_t;
+
+// The retention marks of FF_INFO and FIFO_POP are checked only where a test asks for them
+bit check_retention_marks;
 
 tb_result_t expect_result[MAX_MEMS];
 int expect_verdict[MAX_MEMS];
@@ -170,6 +175,38 @@ tb_cfg_t active_cfg;
 tb_repair_t repair[MAX_MEMS];
 int ucode[2][NUM_ELEMS];
 longint unsigned misr_exp[MAX_MEMS];
+
+// Production starts seen at the APB bus or the TAP. The memories of the started group, and those
+// that a commit during the run moves into it, may be claimed from the start write on, so the
+// functional monitor allows their refusals until RELEASE or a collar reset. The run counts as
+// over at the done interrupt or a controller reset. A TAP write counts from its Update-DR,
+// before the core has executed it.
+int prod_group = -1;
+
+function automatic void note_command(bit [31:0] command);
+  if (command[1:0] == CMD_RUN_PROD) prod_group = int'(command[7:4]);
+  if (prod_group >= 0 && (command[1:0] == CMD_RUN_PROD || (command & CMD_COMMIT)))
+    for (int m = 0; m < NUM_MEMS; m++)
+      if (active_cfg.group[m] == prod_group || shadow_cfg.group[m] == prod_group)
+        scoreboards[m].leave_service();
+endfunction
+
+always @(tb_cb) if (tb_cb.irq_done) prod_group = -1;
+
+always @(negedge rst_n) prod_group = -1;
+
+always @(apb_if.cb)
+  if (apb_if.cb.pready && !apb_if.cb.pslverr && apb_if.psel && apb_if.penable &&
+      apb_if.pwrite && apb_if.paddr == 12'(reg_map["CMD"]))
+    note_command(apb_if.pwdata);
+
+task automatic watch_tap_commands();
+  forever begin
+    @(jtag.update_dr);
+    if (jtag.updated[45] && jtag.updated[44] && jtag.updated[43:32] == 12'(reg_map["CMD"]))
+      note_command(jtag.updated[31:0]);
+  end
+endtask
 
 function automatic void reset_cfg_mirror();
   shadow_cfg.budget = BUDGET_RESET;
@@ -533,6 +570,9 @@ task automatic tb_setup();
       traffic[k].run();
     join_none
   end
+  fork
+    watch_tap_commands();
+  join_none
 
   preload_all();
   for (int m = 0; m < NUM_MEMS; m++) set_fuse_record(m, '{default: 0});
@@ -641,6 +681,15 @@ function automatic int batch_words(int mask);
   return words;
 endfunction
 
+function automatic int program_reads(int alg);
+  int reads;
+  reads = 0;
+  for (int e = 0; e < program_length(alg); e++)
+    for (int k = 0; k < element_ops(alg, e); k++)
+      reads += (element_word(alg, e) >> (5 + 2 * k)) & 1;
+  return reads;
+endfunction
+
 function automatic longint program_cycles(int alg, int words);
   longint cycles;
   cycles = 0;
@@ -677,10 +726,22 @@ function automatic void model_batch(int mask, int opts, tb_cfg_t cfg, bit merge 
     result.ff_addr = olm_ff_addr(m);
     result.ff_element = olm_ff_element(m);
     result.ff_step = olm_ff_step(m);
+    result.ff_retention = olm_ff_retention(m) == 1;
     result.ff_expected = olm_ff_expected(m);
     result.ff_actual = olm_ff_actual(m);
     result.misr = olm_misr(m) & width_mask(mem_width(m));
-    if (misr_mode && (opts & CMD_MISR_CHECK))
+    if (opts & CMD_BIRA) olm_failmap_keep(m, !merge);
+    // The signature runs on through the retention pass and is checked once, at the end. The
+    // signature is linear, so the algorithm's part is carried over the pass's reads alone.
+    if (misr_mode && merge) begin
+      longint unsigned carried;
+      carried = expect_result[m].misr;
+      repeat (program_reads(cfg.alg) * mem_words(m))
+        carried = ((carried << 1) ^ (carried[mem_width(m)-1] ? 64'h1B : 64'h0)) &
+                  width_mask(mem_width(m));
+      result.misr ^= carried;
+    end
+    if (misr_mode && (opts & CMD_MISR_CHECK) && (merge || !(opts & CMD_RETENTION)))
       result.verdict = (result.misr == (misr_exp[m] & width_mask(mem_width(m)))) ?
                        VERDICT_PASS : VERDICT_FAIL;
     if (merge) begin
@@ -690,6 +751,7 @@ function automatic void model_batch(int mask, int opts, tb_cfg_t cfg, bit merge 
         result.ff_addr = expect_result[m].ff_addr;
         result.ff_element = expect_result[m].ff_element;
         result.ff_step = expect_result[m].ff_step;
+        result.ff_retention = expect_result[m].ff_retention;
         result.ff_expected = expect_result[m].ff_expected;
         result.ff_actual = expect_result[m].ff_actual;
       end
@@ -715,6 +777,7 @@ function automatic void model_batch(int mask, int opts, tb_cfg_t cfg, bit merge 
       entry.addr = olm_log_addr(i);
       entry.element = olm_log_element(i);
       entry.step = olm_log_step(i);
+      entry.retention = olm_log_retention(i) == 1;
       entry.mask = olm_log_mask(i);
       expect_log.push_back(entry);
     end
@@ -779,6 +842,7 @@ task automatic pop_one(output bit valid);
   popped.addr = entry[12:0];
   popped.element = entry[16:13];
   popped.step = entry[18:17];
+  popped.retention = entry[19];
   popped.mem = entry[23:20];
   popped.mask = {mask_hi, mask_lo};
   popped_log.push_back(popped);
@@ -813,20 +877,25 @@ task automatic wait_done_popping(longint budget, int pop_gap);
 endtask
 
 task automatic check_log();
-  if (popped_log.size() != expect_log.size())
+  if (popped_log.size() != expect_log.size()) begin
     tb_fail($sformatf("fail log has %0d entries, model %0d", popped_log.size(),
                       expect_log.size()));
+    foreach (popped_log[i]) $display("  popped %0d: %p", i, popped_log[i]);
+    foreach (expect_log[i]) $display("  model  %0d: %p", i, expect_log[i]);
+  end
   foreach (expect_log[i]) begin
     if (i >= popped_log.size()) break;
     if (popped_log[i].mem != expect_log[i].mem || popped_log[i].addr != expect_log[i].addr ||
         popped_log[i].element != expect_log[i].element ||
         popped_log[i].step != expect_log[i].step ||
-        popped_log[i].mask != expect_log[i].mask) begin
+        popped_log[i].mask != expect_log[i].mask ||
+        (check_retention_marks && popped_log[i].retention != expect_log[i].retention)) begin
       tb_fail($sformatf({"fail log entry %0d: memory %0d address 0x%0h element %0d step %0d ",
-                         "mask 0x%0h, model %0d 0x%0h %0d %0d 0x%0h"}, i, popped_log[i].mem,
-                        popped_log[i].addr, popped_log[i].element, popped_log[i].step,
-                        popped_log[i].mask, expect_log[i].mem, expect_log[i].addr,
-                        expect_log[i].element, expect_log[i].step, expect_log[i].mask));
+                         "retention %0d mask 0x%0h, model %0d 0x%0h %0d %0d %0d 0x%0h"}, i,
+                        popped_log[i].mem, popped_log[i].addr, popped_log[i].element,
+                        popped_log[i].step, popped_log[i].retention, popped_log[i].mask,
+                        expect_log[i].mem, expect_log[i].addr, expect_log[i].element,
+                        expect_log[i].step, expect_log[i].retention, expect_log[i].mask));
     end
   end
 endtask
@@ -883,6 +952,9 @@ task automatic check_mem_view(int m, bit check_record, bit check_misr);
       if (info[21:20] != result.ff_step)
         tb_fail($sformatf("memory %0d: first-fail step %0d, model %0d", m, info[21:20],
                           result.ff_step));
+      if (check_retention_marks && info[22] != result.ff_retention)
+        tb_fail($sformatf("memory %0d: first-fail retention bit %0d, model %0d", m, info[22],
+                          result.ff_retention));
       reg_read(ra("FF_EXP_LO"), low);
       reg_read(ra("FF_EXP_HI"), high);
       if ({high, low} != result.ff_expected)

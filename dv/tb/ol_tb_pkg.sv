@@ -32,6 +32,12 @@ package ol_tb_pkg;
   import "DPI-C" function int olm_log_element(input int index);
   import "DPI-C" function int olm_log_step(input int index);
   import "DPI-C" function longint olm_log_mask(input int index);
+  import "DPI-C" function int olm_ff_retention(input int mem);
+  import "DPI-C" function int olm_log_retention(input int index);
+  import "DPI-C" function void olm_failmap_keep(input int mem, input int restart);
+  import "DPI-C" function int olm_repair_covers(input int mem, input int row0_en, input int row0,
+                                                input int row1_en, input int row1,
+                                                input int io_en, input int io);
   import "DPI-C" function longint olm_misr(input int mem);
   import "DPI-C" function int olm_fuse_word(input int index, input int valid_record,
                                             input int row0_en, input int row0, input int row1_en,
@@ -110,6 +116,7 @@ package ol_tb_pkg;
 
   localparam int unsigned FIFO_ELEMENT_SHIFT = 13;
   localparam int unsigned FIFO_STEP_SHIFT = 17;
+  localparam int unsigned FIFO_RETENTION = 1 << 19;
   localparam int unsigned FIFO_MEM_SHIFT = 20;
   localparam int unsigned FIFO_VALID = 1 << 31;
 
@@ -139,6 +146,7 @@ package ol_tb_pkg;
 
   localparam int unsigned FF_ELEMENT_SHIFT = 16;
   localparam int unsigned FF_STEP_SHIFT = 20;
+  localparam int unsigned FF_RETENTION = 1 << 22;
   localparam int unsigned FF_VALID = 1 << 31;
 
   localparam int unsigned UC_ORDER_UP = 0;
@@ -185,13 +193,16 @@ package ol_tb_pkg;
     end
   endfunction
 
-  function automatic void tb_check(bit condition, string reason);
-    if (!condition) tb_fail(reason);
+  // A wide condition passes when any bit is set, so a masked register value checks as written
+  function automatic void tb_check(longint unsigned condition, string reason);
+    if (condition == 0) tb_fail(reason);
   endfunction
 
   function automatic longint unsigned width_mask(int width);
     return (width >= 64) ? 64'hFFFF_FFFF_FFFF_FFFF : ((64'd1 << width) - 1);
   endfunction
+
+  localparam int RELEASE_SLACK = 8;
 
   function automatic bit chance(real probability);
     return real'($urandom_range(999_999)) < probability * 1.0e6;
@@ -300,6 +311,7 @@ package ol_tb_pkg;
     int rti_cycles;
     event update_dr;
     int bad_tdo_en;
+    bit [63:0] updated;
 
     function new(virtual ol_jtag_if vif);
       this.vif = vif;
@@ -371,6 +383,7 @@ package ol_tb_pkg;
       end
       step(1'b1, 1'b0, tdo);
       @(negedge vif.tck);
+      updated = data;
       ->update_dr;
       vif.tms = 1'b0;
       @(posedge vif.tck);
@@ -462,9 +475,21 @@ package ol_tb_pkg;
       this.write_share = write_share;
     endfunction
 
+    // Words that faulty cells or their couplings reach, which functional data must not use
+    bit avoid[int];
+
     function int pick_addr();
-      if (chance(0.5)) return hot_words[$urandom_range(15)];
-      return $urandom_range(words - 1);
+      int addr;
+      for (int tries = 0; tries < 64; tries++) begin
+        if (chance(0.5)) addr = hot_words[$urandom_range(15)];
+        else addr = $urandom_range(words - 1);
+        if (!avoid.exists(addr)) break;
+      end
+      if (avoid.exists(addr)) begin
+        addr = $urandom_range(words - 1);
+        while (avoid.exists(addr)) addr = (addr + 1) % words;
+      end
+      return addr;
     endfunction
 
     function longint unsigned pick_mask();
@@ -561,6 +586,8 @@ package ol_tb_pkg;
     longint unsigned value[];
     longint unsigned known[];
     longint unsigned tested[];
+    bit in_service;
+    longint service_from;
     bit expect_refused_reads;
     longint reads_checked;
     longint writes;
@@ -577,6 +604,7 @@ package ol_tb_pkg;
       value = new[words];
       known = new[words];
       tested = new[words];
+      in_service = 1'b1;
     endfunction
 
     function void preload(int addr, longint unsigned data);
@@ -600,10 +628,19 @@ package ol_tb_pkg;
       test_writes++;
     endfunction
 
-    // RELEASE hands the test's words back as they are
+    // The memory may be claimed from here on, until RELEASE or a collar reset
+    function void leave_service();
+      in_service = 1'b0;
+    endfunction
+
+    // RELEASE hands the test's words back as they are. The specification gives no latency from
+    // the RELEASE write to the first accepted read, so refusals in the next RELEASE_SLACK cycles
+    // are taken as that latency.
     function void release_words();
       foreach (tested[i]) tested[i] = '0;
       expect_refused_reads = 1'b0;
+      in_service = 1'b1;
+      service_from = cycle_now() + RELEASE_SLACK;
     endfunction
 
     // Void after a collar reset
@@ -612,6 +649,12 @@ package ol_tb_pkg;
         known[i] = '0;
         tested[i] = '0;
       end
+    endfunction
+
+    function void collar_reset();
+      forget_all();
+      expect_refused_reads = 1'b0;
+      in_service = 1'b1;
     endfunction
 
     // A spare never written holds no defined data
@@ -650,15 +693,22 @@ package ol_tb_pkg;
     endfunction
   endclass
 
-  // Transfers, responses and macro accesses of one memory
+  // Functional transfers and macro pins of one memory, in every test and every collar mode. The
+  // monitor sees only pins, so it infers the in-field window from the test side's accesses: a
+  // word of a memory in service counts as redirected from a test-side read of it (the save read
+  // comes first) until a functional transfer to it is next seen at the macro. An accepted
+  // transfer that the macro does not see must hit such a word, and a test-side write in service
+  // must too. The restore writes functional data back, so test writes in service do not mark
+  // the scoreboard.
   class ol_func_monitor;
     virtual ol_func_if vif;
     ol_func_scoreboard scoreboard;
     int mem;
     int words;
     int col_bits;
+    int wait_limit;
     longint unsigned wmask;
-    bit enabled;
+    bit redirected[];
     longint last_test_access;
     longint first_refused;
     longint last_refused;
@@ -668,6 +718,9 @@ package ol_tb_pkg;
     bit record_accepted;
     longint accepted_cycles[$];
     longint test_accesses;
+    longint shadow_transfers;
+    longint collar_resets;
+    int max_wait;
 
     function new(virtual ol_func_if vif, ol_func_scoreboard scoreboard, int col_bits);
       this.vif = vif;
@@ -676,11 +729,16 @@ package ol_tb_pkg;
       words = scoreboard.words;
       wmask = scoreboard.wmask;
       this.col_bits = col_bits;
-      enabled = 1'b1;
+      wait_limit = 4;
+      redirected = new[words];
       last_test_access = -1;
       first_refused = -1;
       last_refused = -1;
       last_accepted = -1;
+    endfunction
+
+    function void fail(string what);
+      tb_fail($sformatf("memory %0d: %s", mem, what));
     endfunction
 
     task run();
@@ -695,61 +753,103 @@ package ol_tb_pkg;
       int prev_mem_addr;
       longint unsigned prev_din;
       longint unsigned prev_bm;
+      bit in_reset;
+      int waited;
       longint cycle;
       prev_transfer = 1'b0;
       prev_men = 1'b0;
+      in_reset = 1'b1;
+      waited = 0;
       forever begin
+        bit explained;
         @(vif.mon);
         cycle = cycle_now();
-        if (!vif.rst_n || !enabled) begin
+
+        // Collar reset: functional data is void and a live window is dropped. The internal reset
+        // follows the input by up to four edges and the collar holds func_ready_o low until its
+        // repair is reloaded, so test operations still in the collar may reach the macro until
+        // then and nothing is checked.
+        if (!vif.rst_n && !in_reset) begin
+          scoreboard.collar_reset();
+          foreach (redirected[i]) redirected[i] = 1'b0;
+          collar_resets++;
+          in_reset = 1'b1;
+        end
+        if (in_reset) begin
+          in_reset = !(vif.rst_n && vif.mon.ready);
+          waited = 0;
           prev_transfer = 1'b0;
           prev_men = 1'b0;
-          continue;
+          if (in_reset) continue;
         end
 
         // last cycle's transfer, now that its response is known
+        explained = 1'b0;
         if (prev_transfer) begin
-          bit refused;
-          bit macro_match;
-          refused = vif.mon.err;
-          if (refused) begin
+          if (vif.mon.err) begin
             if (first_refused < 0) first_refused = cycle - 1;
             last_refused = cycle - 1;
             if (prev_we) scoreboard.refused_writes++;
             else scoreboard.refused_reads++;
+            if (scoreboard.in_service && cycle > scoreboard.service_from)
+              fail($sformatf("%s of 0x%0h refused while the memory is in service",
+                             prev_we ? "write" : "read", prev_addr));
           end else begin
+            bit at_macro;
             last_accepted = cycle - 1;
             if (record_accepted) accepted_cycles.push_back(cycle - 1);
-            macro_match = prev_men && prev_mem_addr == prev_addr;
-            if (prev_we) begin
-              macro_match &= prev_wen && !prev_ren && ((prev_din ^ prev_wdata) & prev_bmask &
-                                                       wmask) == 0 &&
-                             ((prev_bm ^ prev_bmask) & wmask) == 0;
-              if (!macro_match)
-                tb_fail($sformatf("memory %0d: accepted write to 0x%0h did not reach the macro",
-                                  mem, prev_addr));
-              scoreboard.write(prev_addr, prev_wdata, prev_bmask);
+            at_macro = prev_men && prev_mem_addr == prev_addr &&
+                       (prev_we ? prev_wen && !prev_ren : prev_ren && !prev_wen);
+            if (at_macro && prev_we &&
+                (((prev_din ^ prev_wdata) & prev_bmask & wmask) != 0 ||
+                 ((prev_bm ^ prev_bmask) & wmask) != 0))
+              fail($sformatf("accepted write to 0x%0h reached the macro with other data or mask",
+                             prev_addr));
+            if (at_macro) begin
+              explained = 1'b1;
+              if (prev_addr < words) redirected[prev_addr] = 1'b0;
+            end else if (prev_men) begin
+              fail($sformatf("test operation at 0x%0h in the cycle of an accepted %s of 0x%0h",
+                             prev_mem_addr, prev_we ? "write" : "read", prev_addr));
+            end else if (!scoreboard.in_service || prev_addr >= words ||
+                         !redirected[prev_addr]) begin
+              fail($sformatf("accepted %s of 0x%0h did not reach the macro outside a window",
+                             prev_we ? "write" : "read", prev_addr));
             end else begin
-              macro_match &= prev_ren && !prev_wen;
-              if (!macro_match)
-                tb_fail($sformatf("memory %0d: accepted read of 0x%0h did not reach the macro",
-                                  mem, prev_addr));
-              scoreboard.check_read(prev_addr, vif.mon.rdata);
+              shadow_transfers++;
             end
+            if (prev_we) scoreboard.write(prev_addr, prev_wdata, prev_bmask);
+            else scoreboard.check_read(prev_addr, vif.mon.rdata);
           end
         end
 
         // a macro access that no accepted transfer explains belongs to the test side
-        if (prev_men && !(prev_transfer && !vif.mon.err && prev_mem_addr == prev_addr)) begin
+        if (prev_men && !explained) begin
           last_test_access = cycle - 1;
           test_accesses++;
           if (record_test_cycles) test_cycles.push_back(cycle - 1);
-          if (prev_wen && prev_mem_addr < words) scoreboard.test_write(prev_mem_addr, prev_bm);
+          if (prev_mem_addr >= words) begin
+            fail($sformatf("test operation at 0x%0h, beyond the memory", prev_mem_addr));
+          end else if (scoreboard.in_service) begin
+            if (prev_ren) redirected[prev_mem_addr] = 1'b1;
+            else if (!redirected[prev_mem_addr])
+              fail($sformatf("test write to 0x%0h, a word in service outside a window",
+                             prev_mem_addr));
+          end else if (prev_wen) begin
+            scoreboard.test_write(prev_mem_addr, prev_bm);
+          end
         end
+
+        // wait bound of a memory in service
+        if (vif.mon.req && !vif.mon.ready) waited++;
+        else waited = 0;
+        if (waited > max_wait && scoreboard.in_service) max_wait = waited;
+        if (waited == wait_limit + 1 && scoreboard.in_service)
+          fail($sformatf("functional request waited more than %0d cycles", wait_limit));
 
         prev_transfer = vif.mon.req && vif.mon.ready;
         prev_we = vif.mon.we;
-        prev_addr = int'(vif.mon.addr);
+        prev_addr = int'(vif.mon.addr) & (words - 1);
         prev_wdata = vif.mon.wdata;
         prev_bmask = vif.mon.bmask;
         prev_men = vif.mon.men;
