@@ -1956,6 +1956,7 @@ task automatic run_test(string name);
     "retention_drf": test_retention_drf();
     "bira_existing_repair": test_bira_existing_repair();
     "offline_cm_time": test_offline_cm_time();
+    "soak", "retention_fail_marks", "repair_image_after_rst": run_soak_test(name);
     default: begin
       if (name.len() > 6 && name.substr(0, 5) == "fault_")
         test_fault(name.substr(6, name.len() - 1));

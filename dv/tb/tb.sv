@@ -305,6 +305,7 @@ module tb #(
   `include "ol_tb_tests.svh"
   `include "ol_tb_infield_tests.svh"
   `include "ol_tb_extra_tests.svh"
+  `include "ol_tb_soak_tests.svh"
 
   // Test selection
   initial begin

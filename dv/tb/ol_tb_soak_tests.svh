@@ -1,0 +1,704 @@
+// Random soak over offline, BIRA and in-field runs, included in tb
+
+localparam int SOAK_NONE = 0;
+localparam int SOAK_ABORT = 1;
+localparam int SOAK_RST = 2;
+localparam int SOAK_MEM_RST = 3;
+
+bit soak_offline_only[MAX_MEMS];
+bit soak_has_retention[MAX_MEMS];
+int soak_fault_words[MAX_MEMS][$];
+tb_repair_t soak_fuse_repair[MAX_MEMS];
+int soak_hold;
+int soak_max_ops;
+int soak_round;
+longint soak_runs[string];
+
+//-------------------------------------------------------------------------------------------------
+// Memories and programs
+
+// Memories short enough for several runs in one soak
+function automatic bit soak_eligible(int m);
+  return NUM_MEMS == 1 || mem_words(m) <= 1024;
+endfunction
+
+function automatic int soak_pick(int count, bit infield);
+  int mask;
+  int candidates[$];
+  for (int m = 0; m < NUM_MEMS; m++)
+    if (soak_eligible(m) && !(infield && soak_offline_only[m])) candidates.push_back(m);
+  candidates.shuffle();
+  mask = 0;
+  for (int i = 0; i < count && i < candidates.size(); i++) mask |= 1 << candidates[i];
+  return mask;
+endfunction
+
+// Legal random microcode: a write-only first element, so that every run writes each word before
+// it reads it, then up to max_ops operations per index in all. Slot bits beyond the count are
+// random, as the engine must ignore them.
+function automatic void soak_program(ref int words[$], input int max_ops);
+  int ops_left;
+  int count;
+  words.delete();
+  words.push_back(uc_word($urandom_range(3), '{$urandom_range(1) ? OP_W1 : OP_W0}, 1'b0));
+  ops_left = max_ops - 1;
+  count = $urandom_range(1, 3);
+  for (int e = 1; e <= count && ops_left > 0; e++) begin
+    int ops[$];
+    int length;
+    int word;
+    length = $urandom_range(1, (ops_left < 4) ? ops_left : 4);
+    ops_left -= length;
+    for (int k = 0; k < length; k++) ops.push_back($urandom_range(3));
+    word = uc_word($urandom_range(3), ops, 1'b0);
+    if (chance(0.3)) word |= ($urandom & 16'h1FE0) & ~((1 << (5 + 2 * length)) - 1);
+    words.push_back(word);
+  end
+  words[$] |= UC_LAST;
+endfunction
+
+//-------------------------------------------------------------------------------------------------
+// Faults
+
+function automatic string soak_cell(int m, int addr);
+  return $sformatf("0x%0h.%0d", addr, $urandom_range(mem_width(m) - 1));
+endfunction
+
+// A fresh word of memory m for the fault list, never one an earlier fault of the list named
+function automatic int soak_word(int m, ref bit used[int]);
+  int addr;
+  do addr = $urandom_range(mem_words(m) - 1); while (used.exists(addr));
+  used[addr] = 1'b1;
+  soak_fault_words[m].push_back(addr);
+  return addr;
+endfunction
+
+// A cell of a spare row, of the spare I/O in a spare row, or of the spare I/O of one word
+function automatic string soak_spare_cell(int m, ref bit used[int]);
+  int column;
+  column = $urandom_range((1 << mem_col_bits(m)) - 1);
+  case ($urandom_range(2))
+    0: return $sformatf("s%0d.%0d.%0d", $urandom_range(1), column,
+                        $urandom_range(mem_width(m) - 1));
+    1: return $sformatf("io.s%0d.%0d", $urandom_range(1), column);
+    default: return $sformatf("io.0x%0h", soak_word(m, used));
+  endcase
+endfunction
+
+// One to three faults on some eligible memories. Coupling, decoder and retention faults make the
+// memory offline-only, because their in-field effect depends on how functional and test
+// operations interleave across a window edge.
+task automatic soak_faults(string path);
+  int file;
+  file = $fopen(path, "w");
+  if (file == 0) begin
+    tb_fail($sformatf("cannot write the fault list %s", path));
+    return;
+  end
+  $fdisplay(file, "# soak fault list, seed %0d, round %0d", test_seed, soak_round);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    bit used[int];
+    soak_offline_only[m] = 1'b0;
+    soak_has_retention[m] = 1'b0;
+    soak_fault_words[m].delete();
+    if (!soak_eligible(m) || !chance(NUM_MEMS == 1 ? 0.8 : 0.5)) continue;
+    repeat ($urandom_range(1, 3)) begin
+      int kind;
+      int a;
+      int v;
+      string spare;
+      kind = $urandom_range(10);
+      case (kind)
+        0, 1, 2, 3: begin
+          string names[4] = '{"sa0", "sa1", "tf_up", "tf_down"};
+          spare = chance(0.2) ? soak_spare_cell(m, used) : "";
+          if (spare != "") $fdisplay(file, "%0d %s %s", m, names[kind], spare);
+          else $fdisplay(file, "%0d %s %s", m, names[kind], soak_cell(m, soak_word(m, used)));
+        end
+        4: begin
+          a = soak_word(m, used);
+          v = soak_word(m, used);
+          $fdisplay(file, "%0d cfid %s %s %s %0d", m, soak_cell(m, a),
+                    $urandom_range(1) ? "up" : "down", soak_cell(m, v), $urandom_range(1));
+          soak_offline_only[m] = 1'b1;
+        end
+        5: begin
+          a = soak_word(m, used);
+          v = soak_word(m, used);
+          $fdisplay(file, "%0d cfst %s %0d %s %0d", m, soak_cell(m, a), $urandom_range(1),
+                    soak_cell(m, v), $urandom_range(1));
+          soak_offline_only[m] = 1'b1;
+        end
+        6: begin
+          string aggressor;
+          a = soak_word(m, used);
+          aggressor = soak_cell(m, a);
+          $fdisplay(file, "%0d cfwd %s %0d %s", m, aggressor, $urandom_range(1),
+                    chance(0.5) ? aggressor : soak_cell(m, soak_word(m, used)));
+          soak_offline_only[m] = 1'b1;
+        end
+        7: begin
+          $fdisplay(file, "%0d af_none 0x%0h", m, soak_word(m, used));
+          soak_offline_only[m] = 1'b1;
+        end
+        8, 9: begin
+          a = soak_word(m, used);
+          v = soak_word(m, used);
+          $fdisplay(file, "%0d %s 0x%0h 0x%0h", m, (kind == 8) ? "af_extra" : "af_shared", a, v);
+          soak_offline_only[m] = 1'b1;
+        end
+        default: begin
+          $fdisplay(file, "%0d ret %s %0d %0d", m, soak_cell(m, soak_word(m, used)),
+                    $urandom_range(1), soak_hold);
+          soak_offline_only[m] = 1'b1;
+          soak_has_retention[m] = 1'b1;
+        end
+      endcase
+    end
+  end
+  $fclose(file);
+  soak_avoid(1'b1);
+  wait_cycles(4);
+  clear_faults();
+  load_faults(path);
+  soak_avoid();
+endtask
+
+// Traffic keeps off every row that a fault names and every repaired row, so functional data
+// never meets a faulty cell and the model's copy of those words stays exact. With keep set the
+// old rows stay avoided as well. A word that traffic may use again has lost its functional data.
+function automatic void soak_avoid(bit keep = 1'b0);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int rows[$];
+    bit old[int];
+    old = traffic[m].avoid;
+    if (!keep) traffic[m].avoid.delete();
+    for (int i = 0; i < soak_fault_words[m].size(); i++)
+      rows.push_back(soak_fault_words[m][i] >> mem_col_bits(m));
+    if (repair[m].row0_en) rows.push_back(repair[m].row0);
+    if (repair[m].row1_en) rows.push_back(repair[m].row1);
+    if (soak_fuse_repair[m].row0_en) rows.push_back(soak_fuse_repair[m].row0);
+    if (soak_fuse_repair[m].row1_en) rows.push_back(soak_fuse_repair[m].row1);
+    foreach (rows[i])
+      for (int col = 0; col < (1 << mem_col_bits(m)); col++)
+        if (((rows[i] << mem_col_bits(m)) | col) < mem_words(m))
+          traffic[m].avoid[(rows[i] << mem_col_bits(m)) | col] = 1'b1;
+    foreach (old[addr]) if (!traffic[m].avoid.exists(addr)) scoreboards[m].known[addr] = '0;
+  end
+endfunction
+
+// The words that faults reach take the macro's contents into the model, after a run that was cut
+// short or before new faults act on them
+task automatic soak_resync();
+  wait_cycles(4);
+  for (int m = 0; m < NUM_MEMS; m++)
+    for (int i = 0; i < soak_fault_words[m].size(); i++) begin
+      macro_command(m, MACRO_PEEK, soak_fault_words[m][i]);
+      olm_poke(m, soak_fault_words[m][i], macro_data);
+    end
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Configuration
+
+// The retention pass alone is never combined with the retention option, because the
+// specification leaves open whether the option then adds a second pass.
+task automatic soak_configure(int group, int members, bit infield, bit ret_pause,
+                              bit retention_option = 1'b0);
+  int bank;
+  int words[$];
+  int select;
+  int max_ops;
+
+  set_budget($urandom_range(4, 15));
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int other;
+    other = $urandom_range(4, 15);
+    set_mem_cfg(m, $urandom_range(1, 8), ((members >> m) & 1) ? group : other);
+  end
+
+  // at most soak_max_ops operations per index, fewer in-field on the large memory
+  max_ops = (infield && NUM_MEMS == 1) ? 3 : soak_max_ops;
+  bank = $urandom_range(1);
+  soak_program(words, max_ops);
+  load_program(bank, words);
+  select = (infield || chance(0.7)) ? ALG_RAM0 + bank : ALG_ROM;
+  if (select == ALG_ROM && max_ops < 10) select = ALG_RAM0 + bank;
+  if (!infield && !retention_option && chance(0.1)) select = ALG_RETENTION;
+  set_alg(select, $urandom_range(3), $urandom_range(1));
+  set_ret_delay(ret_pause ? soak_hold : $urandom_range(16, 2000));
+  if (infield) begin
+    reg_write(ra("MODE"), (group << MODE_INFIELD_GROUP_SHIFT) | ($urandom_range(1) ?
+                          MODE_ROW_FAST : 0));
+    infield_group_shadow = group;
+  end else begin
+    set_mode($urandom_range(1));
+  end
+  commit_idle();
+  infield_group_active = infield_group_shadow;
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Checks after a run
+
+// A run cut short leaves each member with its predicted verdict, aborted or none. A controller
+// reset leaves none.
+task automatic soak_verdicts_after_cut(int members, int predicted[MAX_MEMS], bit none_only,
+                                       string what);
+  bit [31:0] low;
+  bit [31:0] high;
+  reg_read(ra("VERDICT_LO"), low);
+  reg_read(ra("VERDICT_HI"), high);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int field;
+    field = (m < 8) ? int'((low >> (4 * m)) & 4'hF) : int'((high >> (4 * (m - 8))) & 4'hF);
+    if (!((members >> m) & 1) || none_only) begin
+      if (((members >> m) & 1) && field != VERDICT_NONE)
+        tb_fail($sformatf("%s: memory %0d verdict %0d, expected none", what, m, field));
+      continue;
+    end
+    if (field != predicted[m] && field != VERDICT_ABORTED && field != VERDICT_NONE)
+      tb_fail($sformatf("%s: memory %0d verdict %0d, model %0d, or aborted or none", what, m,
+                        field, predicted[m]));
+    expect_verdict[m] = field;
+  end
+endtask
+
+// The FIFO entries popped before the cut are the first entries the model logs
+function automatic void soak_check_log_prefix(string what);
+  foreach (popped_log[i]) begin
+    if (i >= expect_log.size()) begin
+      tb_fail($sformatf("%s: %0d fail log entries, model %0d", what, popped_log.size(),
+                        expect_log.size()));
+      return;
+    end
+    if (popped_log[i].mem != expect_log[i].mem || popped_log[i].addr != expect_log[i].addr ||
+        popped_log[i].element != expect_log[i].element ||
+        popped_log[i].step != expect_log[i].step || popped_log[i].mask != expect_log[i].mask ||
+        (check_retention_marks && popped_log[i].retention != expect_log[i].retention)) begin
+      tb_fail($sformatf("%s: fail log entry %0d is %p, model %p", what, i, popped_log[i],
+                        expect_log[i]));
+      return;
+    end
+  end
+endfunction
+
+// BIRA: a repairable memory shows an assignment that covers every fail in the model's map, and
+// the collar drives it; an unrepairable one keeps its repair and raises the repair interrupt
+task automatic soak_check_bira(int members);
+  bit [31:0] irq_status;
+  reg_read(ra("IRQ_STATUS"), irq_status);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    bit [31:0] status;
+    bit [31:0] word0;
+    bit [31:0] word1;
+    tb_repair_t found;
+    if (!((members >> m) & 1) || expect_verdict[m] == VERDICT_SKIPPED) continue;
+    select_mem(m);
+    reg_read(ra("MEM_STATUS"), status);
+    tb_check(status[11], $sformatf("memory %0d: not analysed after its BIRA run", m));
+    if (!status[12]) begin
+      tb_check(irq_status[2], $sformatf("memory %0d: unrepairable without the repair interrupt",
+                                        m));
+      tb_check(status[13] || olm_bira_exhaustive(m) == 0,
+               $sformatf({"memory %0d: unrepairable without a table overflow, but the ",
+                          "model's search repairs it"}, m));
+      check_repair_outputs(m, "after an unrepairable BIRA result");
+      continue;
+    end
+    reg_read(ra("REPAIR_W0"), word0);
+    reg_read(ra("REPAIR_W1"), word1);
+    found = decode_repair(word0, word1);
+    tb_check(word1 == fuse_w1(found),
+             $sformatf("memory %0d: REPAIR_W1 0x%08h does not match REPAIR_W0 0x%08h", m, word1,
+                       word0));
+    tb_check(olm_repair_covers(m, found.row0_en, found.row0, found.row1_en, found.row1,
+                               found.io_en, found.io) == 1,
+             $sformatf("memory %0d: BIRA repair %p leaves a fail of the model's map uncovered",
+                       m, found));
+    repair[m] = found;
+    model_repair(m);
+    check_repair_outputs(m, "after the BIRA load");
+  end
+endtask
+
+// After a cut BIRA run the collar drives its old repair or a covering new one
+task automatic soak_adopt_repair(int members);
+  wait_cycles(2);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    tb_repair_t seen;
+    if (!((members >> m) & 1)) continue;
+    @(tb_cb);
+    seen.row0_en = func_vifs[m].cb.rep_row_en[0];
+    seen.row0 = seen.row0_en ? func_vifs[m].cb.rep_row0 : 0;
+    seen.row1_en = func_vifs[m].cb.rep_row_en[1];
+    seen.row1 = seen.row1_en ? func_vifs[m].cb.rep_row1 : 0;
+    seen.io_en = func_vifs[m].cb.rep_io_en;
+    seen.io = seen.io_en ? func_vifs[m].cb.rep_io : 0;
+    if (seen.row0_en == repair[m].row0_en && seen.row1_en == repair[m].row1_en &&
+        seen.io_en == repair[m].io_en && (!seen.row0_en || seen.row0 == repair[m].row0) &&
+        (!seen.row1_en || seen.row1 == repair[m].row1) && (!seen.io_en || seen.io == repair[m].io))
+      continue;
+    tb_check(olm_repair_covers(m, seen.row0_en, seen.row0, seen.row1_en, seen.row1, seen.io_en,
+                               seen.io) == 1,
+             $sformatf("memory %0d: repair %p after a cut BIRA run is neither old nor covering",
+                       m, seen));
+    repair[m] = seen;
+    model_repair(m);
+  end
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Resets
+
+// The collars reload the fuse repair, so the model and mirror go back to it
+task automatic soak_mem_rst();
+  pulse_mem_rst($urandom_range(1, 20));
+  wait_all_ready(mem_rst_release_cycle);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    repair[m] = soak_fuse_repair[m];
+    model_repair(m);
+  end
+  wait_check_enable(1'b1);
+endtask
+
+task automatic soak_rst();
+  pulse_rst($urandom_range(1, 20));
+  infield_group_shadow = 0;
+  infield_group_active = 0;
+  wait_cycles(RESYNC_CYCLES + 40);
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+  clear_irq();
+endtask
+
+// Dirty or claimed members go back to service
+task automatic soak_release(int members);
+  reg_write(ra("RELEASE"), members);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (!((members >> m) & 1)) continue;
+    expect_state[m] = STATE_SERVICE;
+    scoreboards[m].release_words();
+  end
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Runs
+
+// Weights and groups of memories outside the run change under a power commit, which applies at
+// the next element boundary and touches no member
+task automatic soak_power_commit(int group, int members);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int other;
+    if ((members >> m) & 1) continue;
+    other = $urandom_range(4, 15);
+    if (other == group) other = 0;
+    if (chance(0.5)) set_mem_cfg(m, $urandom_range(1, 8), other);
+  end
+  reg_write(ra("CMD"), CMD_COMMIT);
+  active_cfg = shadow_cfg;
+endtask
+
+task automatic soak_offline(int cut);
+  int group;
+  int members;
+  int opts;
+  int predicted[MAX_MEMS];
+  bit ret_pause;
+  longint cut_at;
+  string what;
+
+  group = $urandom_range(1, 3);
+  members = soak_pick($urandom_range(1, NUM_MEMS == 1 ? 1 : 4), 1'b0);
+  ret_pause = 1'b0;
+  opts = 0;
+  if (chance(0.4)) opts |= CMD_BIRA;
+  if (chance(0.4)) opts |= CMD_LOG;
+  if (chance(0.3)) begin
+    opts |= CMD_RETENTION;
+    for (int m = 0; m < NUM_MEMS; m++)
+      if (((members >> m) & 1) && soak_has_retention[m]) ret_pause = chance(0.5);
+  end
+  if (!(opts & (CMD_BIRA | CMD_LOG)) && chance(0.2)) begin
+    opts |= CMD_MISR;
+    if (chance(0.5)) opts |= CMD_MISR_CHECK;
+  end
+  soak_configure(group, members, 1'b0, ret_pause, (opts & CMD_RETENTION) != 0);
+  if (opts & CMD_MISR)
+    for (int m = 0; m < NUM_MEMS; m++)
+      if ((members >> m) & 1) set_misr_exp(m, chance(0.5) ? 0 : random_word(mem_width(m)));
+
+  what = $sformatf("round %0d: offline run of group %0d (memories 0x%0h, options 0x%0h)",
+                   soak_round, group, members, opts);
+  $display("%s, cut %0d", what, cut);
+  soak_runs[$sformatf("offline cut %0d", cut)]++;
+
+  if (cut == SOAK_NONE) begin
+    bit commit;
+    commit = chance(0.3);
+    if (!commit) run_prod(group, opts, $urandom_range(0, 20));
+    else begin
+      predict_prod(group, opts);
+      popped_log.delete();
+      clear_irq();
+      start_prod(group, opts);
+      wait_cycles($urandom_range(20, batch_words(members) / 2));
+      soak_power_commit(group, members);
+      if (opts & CMD_LOG) wait_done_popping(run_budget_cycles + 40 * expect_log.size(), 4);
+      else wait_done(run_budget_cycles);
+      for (int m = 0; m < NUM_MEMS; m++)
+        if (in_run[m] && expect_state[m] == STATE_DIRTY)
+          scoreboards[m].expect_refused_reads = 1'b1;
+      check_run(opts);
+    end
+    if (opts & CMD_BIRA) soak_check_bira(members);
+    soak_release(members);
+    return;
+  end
+
+  predict_prod(group, opts);
+  foreach (predicted[m]) predicted[m] = expect_verdict[m];
+  popped_log.delete();
+  clear_irq();
+  start_prod(group, opts);
+  cut_at = cycle_now() + $urandom_range(20, run_budget_cycles / 3);
+  while (cycle_now() < cut_at && irq_done_rise < 0) begin
+    bit valid;
+    if (opts & CMD_LOG) pop_one(valid);
+    else wait_cycles(8);
+  end
+  case (cut)
+    SOAK_ABORT: begin
+      reg_write(ra("CMD"), CMD_ABORT);
+      if (opts & CMD_LOG) wait_done_popping(run_budget_cycles, 2);
+      else wait_done(run_budget_cycles);
+      soak_verdicts_after_cut(members, predicted, 1'b0, {what, ", aborted"});
+      soak_check_log_prefix({what, ", aborted"});
+    end
+    SOAK_RST: begin
+      soak_rst();
+      soak_verdicts_after_cut(members, predicted, 1'b1, {what, ", rst_ni"});
+    end
+    default: begin
+      soak_mem_rst();
+      if (irq_done_rise < 0) wait_done(4000);
+      soak_verdicts_after_cut(members, predicted, 1'b0, {what, ", mem_rst_ni"});
+      soak_check_log_prefix({what, ", mem_rst_ni"});
+    end
+  endcase
+  if (cut != SOAK_MEM_RST && (opts & CMD_BIRA)) soak_adopt_repair(members);
+  soak_release(members);
+  soak_resync();
+endtask
+
+task automatic soak_infield(int cut);
+  int group;
+  int members;
+  int predicted[MAX_MEMS];
+  string what;
+
+  group = $urandom_range(1, 3);
+  members = soak_pick($urandom_range(1, 2), 1'b1);
+  if (members == 0) begin
+    soak_offline(cut);
+    return;
+  end
+  soak_configure(group, members, 1'b1, 1'b0);
+  what = $sformatf("round %0d: in-field run of group %0d (memories 0x%0h)", soak_round, group,
+                   members);
+  $display("%s, cut %0d", what, cut);
+  soak_runs[$sformatf("in-field cut %0d", cut)]++;
+
+  if (cut == SOAK_NONE) begin
+    run_infield();
+    return;
+  end
+
+  predict_infield();
+  foreach (predicted[m]) predicted[m] = expect_verdict[m];
+  clear_irq();
+  start_infield();
+  wait_cycles($urandom_range(50, run_budget_cycles / 4));
+  case (cut)
+    SOAK_ABORT: begin
+      reg_write(ra("CMD"), CMD_ABORT);
+      wait_done(run_budget_cycles);
+      soak_verdicts_after_cut(members, predicted, 1'b0, {what, ", aborted"});
+    end
+    SOAK_RST: begin
+      soak_rst();
+      soak_verdicts_after_cut(members, predicted, 1'b1, {what, ", rst_ni"});
+    end
+    default: begin
+      soak_mem_rst();
+      if (irq_done_rise < 0) wait_done(4000);
+      soak_verdicts_after_cut(members, predicted, 1'b0, {what, ", mem_rst_ni"});
+    end
+  endcase
+  soak_resync();
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// The test
+
+task automatic test_soak();
+  int rounds;
+
+  // the longest gap between a write and a read of one cell outside a retention pause stays below
+  // the hold time, so retention cells decay only in a pause of soak_hold cycles
+  soak_max_ops = (NUM_MEMS == 1) ? 6 : 10;
+  soak_hold = soak_max_ops * 2 * mem_words(NUM_MEMS == 1 ? 0 : 12) + 12_000;
+  rounds = (NUM_MEMS == 1) ? 10 : 8;
+  watchdog_limit = 3_000_000;
+  check_retention_marks = 1'b0;
+
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    soak_fuse_repair[m] = chance(0.3) ? random_repair(m, 1'b1, chance(0.5)) : '{default: 0};
+    set_fuse_record(m, soak_fuse_repair[m]);
+  end
+  bring_up();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    check_repair_outputs(m, "after power-up");
+    set_traffic(m, 0.1 + 0.4 * real'($urandom_range(100)) / 100.0);
+  end
+  wait_check_enable(1'b1);
+
+  for (soak_round = 0; soak_round < rounds; soak_round++) begin
+    int action;
+    int cut;
+    if (soak_round == 0 || chance(0.5)) begin
+      soak_faults($sformatf("build/soak_%0d_%0d_%0d.faults", NUM_MEMS, test_seed, soak_round));
+      soak_resync();
+    end
+    action = $urandom_range(99);
+    cut = (action % 10 < 5) ? SOAK_NONE : (action % 10 < 7) ? SOAK_ABORT :
+          (action % 10 < 9) ? SOAK_RST : SOAK_MEM_RST;
+    if (action < 60) soak_offline(cut);
+    else if (action < 85) soak_infield(cut);
+    else begin
+      wait_cycles($urandom_range(100, 2000));
+      $display("round %0d: %s alone in mid-traffic", soak_round,
+               (cut == SOAK_MEM_RST) ? "mem_rst_ni" : "rst_ni");
+      soak_runs[(cut == SOAK_MEM_RST) ? "mem_rst_ni alone" : "rst_ni alone"]++;
+      if (cut == SOAK_MEM_RST) soak_mem_rst();
+      else soak_rst();
+    end
+    soak_avoid();
+  end
+
+  foreach (soak_runs[kind]) $display("soak: %0d x %s", soak_runs[kind], kind);
+  stop_traffic();
+  check_traffic_seen(all_mems_mask());
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Retention marks and the repair image
+
+task automatic check_marks_in_log(bit expect_retention_fail);
+  int marked;
+  int plain;
+  marked = 0;
+  plain = 0;
+  foreach (popped_log[i]) begin
+    if (popped_log[i].element != 1 && popped_log[i].element != 3) continue;
+    if (popped_log[i].retention) marked++;
+    else plain++;
+  end
+  $display("fail FIFO: %0d entries of elements 1 and 3 with the retention bit, %0d without",
+           marked, plain);
+  tb_check(marked > 0 == expect_retention_fail,
+           $sformatf("%0d retention-pass entries of elements 1 and 3", marked));
+endtask
+
+// A RAM program whose elements 1 and 3 read, then the retention pass, on memory 0
+task automatic test_retention_fail_marks();
+  int elements[$];
+  bit [31:0] info;
+  check_retention_marks = 1'b1;
+  bring_up();
+  load_faults(case_path("retention_marks"));
+  isolate(0);
+  elements = '{uc_word(UC_ORDER_UP, '{OP_W0}, 1'b0), uc_word(UC_ORDER_UP, '{OP_R0, OP_W1}, 1'b0),
+              uc_word(UC_ORDER_UP, '{OP_W0}, 1'b0), uc_word(UC_ORDER_DOWN, '{OP_R0, OP_W1}, 1'b0),
+              uc_word(UC_ORDER_EITHER, '{OP_R1}, 1'b1)};
+  load_program(0, elements);
+  set_alg(ALG_RAM0);
+  set_ret_delay(20_000);
+  commit_idle();
+  traffic_except(1, 0.2);
+
+  // the selected algorithm fails first, in its element 1, without the mark
+  run_prod(1, CMD_RETENTION | CMD_LOG, 2);
+  tb_check(expect_result[0].ff_valid && expect_result[0].ff_element == 1 &&
+           !expect_result[0].ff_retention,
+           $sformatf("model predicts the first fail %p", expect_result[0]));
+  select_mem(0);
+  reg_read(ra("FF_INFO"), info);
+  tb_check(info[31] && info[19:16] == 1 && !info[22],
+           $sformatf("FF_INFO 0x%08h after a fail in element 1 of the algorithm", info));
+  check_marks_in_log(1'b1);
+  release_mems(1);
+
+  // the algorithm passes, so the first fail is the retention pass's element 1, with the mark
+  load_program(0, '{uc_word(UC_ORDER_EITHER, '{OP_W0}, 1'b1)});
+  commit_idle();
+  run_prod(1, CMD_RETENTION | CMD_LOG, 2);
+  tb_check(expect_result[0].ff_valid && expect_result[0].ff_element == 1 &&
+           expect_result[0].ff_retention,
+           $sformatf("model predicts the first fail %p", expect_result[0]));
+  reg_read(ra("FF_INFO"), info);
+  tb_check(info[31] && info[19:16] == 1 && info[22],
+           $sformatf("FF_INFO 0x%08h after a fail in element 1 of the retention pass", info));
+  release_mems(1);
+  stop_traffic();
+  if (NUM_MEMS > 1) check_traffic_seen(all_mems_mask() & ~1);
+endtask
+
+task automatic check_repair_images(string what);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    select_mem(m);
+    reg_expect(ra("REPAIR_W0"), fuse_w0(repair[m]), 32'hFFFF_FFFF,
+               $sformatf("%s: REPAIR_W0 of memory %0d", what, m));
+    reg_expect(ra("REPAIR_W1"), fuse_w1(repair[m]), 32'hFFFF_FFFF,
+               $sformatf("%s: REPAIR_W1 of memory %0d", what, m));
+    check_repair_outputs(m, what);
+  end
+endtask
+
+// Fuse-loaded repair on every memory, rst_ni alone under traffic, and the image before and
+// after an offline run of one small memory
+task automatic test_repair_image_after_rst();
+  int m;
+  int elements[$];
+  for (int k = 0; k < NUM_MEMS; k++)
+    set_fuse_record(k, random_repair(k, 1'b1, $urandom_range(1)));
+  bring_up();
+  for (int k = 0; k < NUM_MEMS; k++) set_traffic(k, 0.3);
+  wait_cycles(200);
+  check_repair_images("after the boot load");
+
+  pulse_rst($urandom_range(1, 20));
+  wait_cycles($urandom_range(0, 2 * RESYNC_CYCLES));
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+  check_repair_images("after rst_ni alone");
+
+  m = small_mem();
+  isolate(m);
+  elements = '{uc_word(UC_ORDER_UP, '{OP_W1}, 1'b0), uc_word(UC_ORDER_DOWN, '{OP_R1}, 1'b1)};
+  load_program(1, elements);
+  set_alg(ALG_RAM1);
+  commit_idle();
+  run_prod(1);
+  check_repair_images("after an offline run");
+  release_mems(1 << m);
+  stop_traffic();
+  check_traffic_seen(all_mems_mask());
+endtask
+
+task automatic run_soak_test(string name);
+  case (name)
+    "soak": test_soak();
+    "retention_fail_marks": test_retention_fail_marks();
+    "repair_image_after_rst": test_repair_image_after_rst();
+    default: tb_fail($sformatf("no test named %s", name));
+  endcase
+endtask
