@@ -59,10 +59,14 @@ Weaknesses
    * - The multi-bit TCK-to-core crossing relies on its handshake
      - The timing constraints give the crossing's data no maximum-delay bound, because the clock
        groups are asynchronous.
-   * - The shared functional monitor is off for memories under in-field test
-     - It expects every accepted transfer at the macro in its own cycle, which a shadow-buffer
-       access is not. The in-field tests check those memories with their own monitor and the
-       same scoreboard instead.
+   * - The functional monitor infers in-field windows from the macro pins
+     - A word counts as redirected from a test-side read of it until a functional transfer to it
+       next reaches the macro. A collar that kept serving a restored word from its shadow buffer
+       is caught only when a later read returns stale data.
+   * - The soak leaves some combinations out
+     - Memories with coupling, decoder or retention faults never run in-field, MISR is never
+       combined with BIRA or fail logging, and ``ALG.select = 3`` never runs in-field or with the
+       retention option.
    * - In-field runs of the retention pass
      - Nothing prevents ``ALG.select = 3`` in an in-field run, which would pause each window.
        The reference model's window walk has no pause, and no test covers it.
@@ -78,6 +82,13 @@ Failing tests
 
    * - Test
      - State
+   * - ``retention_fail_marks`` (both configurations, marked ``known``)
+     - ``FF_INFO`` bit 22 and ``FIFO_POP`` bit 19 read zero for fails of the retention pass. The
+       retention marks are specified but not yet in the RTL.
+   * - ``repair_image_after_rst`` (both configurations, marked ``known``)
+     - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone, and still after an
+       offline run without BIRA, while the collars drive their fuse repair. The refreshed
+       repair image is specified but not yet in the RTL.
    * - ``commit_last_element`` (both configurations, marked ``known`` in the test list)
      - A budget commit during the last element of a batch leaves ``STATUS`` bit 8 (power
        pending) clear when it is read right after the commit, although the shadow differs from

@@ -909,17 +909,53 @@ are checked after every run, and the records through the ``MEM_SEL`` view.
 These checks run in every test:
 
 - A scoreboard per memory keeps its own copy of every functional write with its bit mask, and
-  checks every accepted read against it. Bits written by the test side stay marked until
-  ``RELEASE``, and an accepted read of such a bit fails. Words behind a spare that was never
-  written, and all words after a collar reset, are unknown and not compared.
-- In service every accepted transfer must reach the macro in its own cycle, and a macro access
-  that no accepted transfer explains counts as a test operation.
+  checks every accepted read against it. Bits written by the test side of an offline run stay
+  marked until ``RELEASE``, and an accepted read of such a bit fails. Words behind a spare that
+  was never written, and all words after a collar reset, are unknown and not compared.
+- One functional monitor per memory watches the functional port and the macro pins of every
+  memory in every test, in and out of service. Its rules are listed below.
 - Concurrent assertions: ``func_rvalid_o`` exactly one cycle after a read transfer, no response
   without a transfer, zero data on a refused read, no read and write together at a macro, and
   the fuse handshake.
-- An APB transfer outside reset has no wait state, and a functional request to a memory in
-  service waits at most four cycles.
-- A watchdog ends a run after 2,000,000 cycles.
+- An APB transfer outside reset has no wait state.
+- A watchdog ends a run after 2,000,000 cycles (3,000,000 in ``soak``).
+
+The monitor sees only pins, so it works out the collar's state from what it sees and from the
+runs that the testbench starts. A production start on the APB bus lets the memories of its group
+refuse requests from that write on, and a commit during the run does the same for memories that
+it moves into the group. They return to service at ``RELEASE`` or a collar reset. An in-field
+window is inferred from the macro: a word of a memory in service counts as redirected from a
+test-side read of it (its save read comes first) until a functional transfer to it is next seen
+at the macro.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Rule
+     - Check
+   * - Read data
+     - Every accepted read returns the last functional write, through windows, aborts and
+       resets. Functional data is void from the fall of ``mem_rst_ni``.
+   * - Refusals
+     - A refused request to a memory in service fails. ``RELEASE`` is given 8 cycles to take
+       effect, because the specification gives it no latency.
+   * - Ownership
+     - A macro access in the cycle of an accepted transfer must be that transfer, with its
+       address, data and mask, so no test operation meets a functional access.
+   * - Shadow buffer
+     - An accepted transfer that the macro does not see must be to a redirected word, and a
+       test-side write to a memory in service must be too. Test writes in service do not mark
+       the scoreboard, because the restore puts the functional data back.
+   * - Wait bound
+     - A request to a memory in service is held at most four cycles with ``func_ready_o`` low.
+   * - Collar reset
+     - From the fall of ``mem_rst_ni`` until ``func_ready_o`` is high again nothing is checked,
+       because test operations still in the collar may reach the macro until the internal reset
+       asserts four edges later.
+
+Note that the inferred window is looser than the collar's own. A word that stays redirected
+after its restore is not seen until a later read returns stale data.
 
 We checked that the checks can fail by breaking the testbench on purpose: a fault list loaded
 into the macros but not into the model, a preloaded word that differs between the two models,
@@ -1175,6 +1211,75 @@ fixed.
      - Byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI`` merge as the strobes select, and
        leave other memories' values alone.
      - passing
+   * - ``soak``
+     - 1, 16
+     - Random microcode, faults, runs, commits, aborts and resets under traffic, described
+       below.
+     - SOAK_STATUS
+   * - ``retention_fail_marks``
+     - 1, 16
+     - A RAM program whose elements 1 and 3 read, then the retention option with
+       ``retention_marks.faults``: fails of the algorithm's elements 1 and 3 carry no retention
+       bit in ``FF_INFO`` or ``FIFO_POP``, fails of the pass's elements 1 and 3 do, and a run
+       whose algorithm passes shows the pass's first fail with the bit.
+     - MARKS_STATUS
+   * - ``repair_image_after_rst``
+     - 1, 16
+     - Random fuse repair on every memory, ``rst_ni`` alone under traffic, then ``REPAIR_W0``,
+       ``REPAIR_W1`` and the repair outputs of every memory, before and after an offline run.
+     - IMAGE_STATUS
+
+Soak
+~~~~
+
+``soak`` combines the features that the directed tests take one at a time. A seed draws a random
+fuse repair for some memories and then runs 10 rounds (8 in the sixteen-memory build, to stay
+within a minute). Each round may load a new fault list and then does one of these:
+
+- an offline run of one to four memories (memory 0 in the one-memory build, the memories of up
+  to 1,024 words in the other) with random BIRA, fail logging, retention option and MISR,
+- an in-field run of one or two memories,
+- ``rst_ni`` or ``mem_rst_ni`` alone under traffic.
+
+A run goes to its end (half of them, a third of which take a power commit of the memories
+outside the run), or is cut by an abort, ``rst_ni`` or ``mem_rst_ni`` at a random cycle.
+Before each run the budget, weights, groups, background, direction, address mode and
+``RET_DELAY`` are drawn and committed, and a random legal program goes into a random RAM bank:
+a write-only first element, then up to three elements of one to four operations in any order,
+sometimes with random bits in the unused slots. Every memory carries traffic at a load of 0.1
+to 0.5 throughout, and the monitor above checks all of it.
+
+A complete run is checked as in the directed tests: verdicts, ``STATUS``, the interrupts, the
+first-fail records, the fail log and the signatures against the model. After a BIRA run a
+repairable memory must show, in ``REPAIR_W0`` and ``REPAIR_W1`` and at its repair outputs, an
+assignment that covers every fail of the model's fail map over both programs of the batch, and
+an unrepairable one must keep its repair and raise the repair interrupt. A cut run leaves every
+member with the model's verdict, aborted or none (none after ``rst_ni``), and the fail log
+popped before the cut must be the start of the model's log. A BIRA run cut short must leave each
+collar with its old repair or a covering one.
+
+Fault lists are written at run time to ``build/soak_<build>_<seed>_<round>.faults``. A list puts
+one to three faults of any kind (array, spare row and spare I/O cells) on about half of the
+eligible memories, each on words of its own. We keep the model exact in four ways:
+
+- Traffic avoids every row that a fault names and every repaired row, so functional data never
+  meets a faulty cell. A word that traffic may use again is treated as unknown.
+- Every program writes each word before it reads it, because the model does not follow
+  functional writes.
+- After a cut run, and after loading a list, the model takes the macro's contents of the words
+  that faults reach.
+- Retention cells hold for twice the largest word count times the operations per index, plus
+  12,000 cycles. ``RET_DELAY`` is either that hold time, so the cells decay in both models, or
+  at most 2,000 cycles, so they decay in neither.
+
+Memories with coupling, decoder or retention faults take part in offline runs only, because
+their in-field effect depends on how functional and test operations interleave across a window
+edge. The soak leaves out soft repair (``SOFT_REPAIR`` stays 0) and software repair of a
+memory in service, which are checked by their own tests. It also never runs ``ALG.select = 3``
+in-field or together with the retention option, whose outcome the specification leaves open,
+and never combines MISR with BIRA or fail logging. The retention marks are checked by
+``retention_fail_marks`` and by the soak.
+
 
 Planned tests
 ~~~~~~~~~~~~~
