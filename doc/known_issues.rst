@@ -42,18 +42,16 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Retention fails report the retention program's element numbers (1 and 3)
-     - In ``FF_INFO`` and the fail FIFO they cannot be told apart from elements 1 and 3 of the
-       selected algorithm when a run has the retention option.
    * - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone
      - The register file keeps a copy of the repair it wrote, and the controller reset clears it,
        while the collars keep their repairs. The copy returns with the next chain operation.
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The BIRA target's fail-map distribution never fills the table
-     - At most six single-bit fails plus two rows of a failing I/O reach the table, so the 99.5%
-       figure says nothing of the table near full. The directed overflow tests cover that case.
+   * - The BIRA capture invariants are checked in simulation only
+     - The search counts every row of a slice once because the table's rows are distinct and none
+       is a must-repair row. Assertions in ``ol_bira`` check this in the unit and top-level tests,
+       and no formal proof covers the unit.
    * - The power-up reset is the OR of the two reset inputs
      - It can glitch when both inputs change together, and synthesis flags the reset gating.
    * - The multi-bit TCK-to-core crossing relies on its handshake
@@ -82,23 +80,15 @@ Failing tests
 
    * - Test
      - State
-   * - ``retention_fail_marks`` (both configurations, marked ``known``)
-     - ``FF_INFO`` bit 22 and ``FIFO_POP`` bit 19 read zero for fails of the retention pass. The
-       retention marks are specified but not yet in the RTL.
    * - ``repair_image_after_rst`` (both configurations, marked ``known``)
      - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone, and still after an
        offline run without BIRA, while the collars drive their fuse repair. The refreshed
        repair image is specified but not yet in the RTL.
-   * - ``commit_last_element`` (both configurations, marked ``known`` in the test list)
-     - A budget commit during the last element of a batch leaves ``STATUS`` bit 8 (power
-       pending) clear when it is read right after the commit, although the shadow differs from
-       the active copy. The run itself executes exactly 10n operations and matches the model.
-       The cause is not yet found.
 
 Mutants not yet caught
 ----------------------
 
 Row 13 of the mutant table (the hold state entering the retention pass instead of the drain)
-names ``commit_last_element``, which fails on the unchanged design, so the row cannot be judged
-and ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and 20)
-were each killed in a run outside CI.
+names ``commit_last_element``, which now passes on the unchanged design. The row has not been run
+yet, so ``ol_sched`` is not yet enabled in ``make mutants``. Its other rows (6, 8, 9, 11, 12 and
+20) were each killed in a run outside CI.
