@@ -63,8 +63,8 @@ Weaknesses
        is caught only when a later read returns stale data.
    * - The soak leaves some combinations out
      - Memories with coupling, decoder or retention faults never run in-field, MISR is never
-       combined with BIRA or fail logging, and ``ALG.select = 3`` never runs in-field or with the
-       retention option.
+       combined with BIRA or fail logging, and soft repair and software repair in service are
+       not drawn.
    * - In-field runs of the retention pass
      - Nothing prevents ``ALG.select = 3`` in an in-field run, which would pause each window.
        The reference model's window walk has no pause, and no test covers it.
@@ -80,6 +80,12 @@ Failing tests
 
    * - Test
      - State
+   * - ``soak`` seed 6 (sixteen-memory build, marked ``known``)
+     - Memory 14 has a fuse repair with the spare I/O on bit 13. A BIRA run of it starts at
+       cycle 71,727 under traffic, and the functional read of 0x85 accepted at cycle 71,732
+       returns bit 13 from the array instead of the spare I/O (0xC543, last write 0xE543). The
+       repair outputs seem to be disabled for the claim before the last functional read has used
+       them, which breaks the rule that a functional read returns the last functional write.
    * - ``repair_image_after_rst`` (both configurations, marked ``known``)
      - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone, and still after an
        offline run without BIRA, while the collars drive their fuse repair. The refreshed

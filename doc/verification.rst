@@ -1215,19 +1215,20 @@ fixed.
      - 1, 16
      - Random microcode, faults, runs, commits, aborts and resets under traffic, described
        below.
-     - SOAK_STATUS
+     - passing, except seed 6 of the sixteen-memory build (listed as known)
    * - ``retention_fail_marks``
      - 1, 16
      - A RAM program whose elements 1 and 3 read, then the retention option with
        ``retention_marks.faults``: fails of the algorithm's elements 1 and 3 carry no retention
        bit in ``FF_INFO`` or ``FIFO_POP``, fails of the pass's elements 1 and 3 do, and a run
-       whose algorithm passes shows the pass's first fail with the bit.
-     - MARKS_STATUS
+       whose algorithm passes shows the pass's first fail with the bit. With the retention
+       program selected, the option adds no second pass.
+     - passing
    * - ``repair_image_after_rst``
      - 1, 16
      - Random fuse repair on every memory, ``rst_ni`` alone under traffic, then ``REPAIR_W0``,
        ``REPAIR_W1`` and the repair outputs of every memory, before and after an offline run.
-     - IMAGE_STATUS
+     - failing: the image reads zero after ``rst_ni`` alone (listed as known)
 
 Soak
 ~~~~
@@ -1275,10 +1276,9 @@ eligible memories, each on words of its own. We keep the model exact in four way
 Memories with coupling, decoder or retention faults take part in offline runs only, because
 their in-field effect depends on how functional and test operations interleave across a window
 edge. The soak leaves out soft repair (``SOFT_REPAIR`` stays 0) and software repair of a
-memory in service, which are checked by their own tests. It also never runs ``ALG.select = 3``
-in-field or together with the retention option, whose outcome the specification leaves open,
-and never combines MISR with BIRA or fail logging. The retention marks are checked by
-``retention_fail_marks`` and by the soak.
+memory in service, which are checked by their own tests, and never combines MISR with BIRA or
+fail logging. The retention program is selected in one run of ten, offline or in-field, and
+the retention marks of every record and log entry are checked against the model.
 
 
 Unit testbench of the redundancy analysis

@@ -741,7 +741,8 @@ function automatic void model_batch(int mask, int opts, tb_cfg_t cfg, bit merge 
                   width_mask(mem_width(m));
       result.misr ^= carried;
     end
-    if (misr_mode && (opts & CMD_MISR_CHECK) && (merge || !(opts & CMD_RETENTION)))
+    if (misr_mode && (opts & CMD_MISR_CHECK) &&
+        (merge || !(opts & CMD_RETENTION) || cfg.alg == ALG_RETENTION))
       result.verdict = (result.misr == (misr_exp[m] & width_mask(mem_width(m)))) ?
                        VERDICT_PASS : VERDICT_FAIL;
     if (merge) begin
@@ -803,7 +804,8 @@ function automatic void predict_prod(int group, int opts);
     model_batch(run_batches[b], opts, active_cfg);
     run_budget_cycles += 2 * program_cycles(active_cfg.alg, batch_words(run_batches[b])) + 500;
     if (active_cfg.alg == ALG_RETENTION) run_budget_cycles += 2 * active_cfg.ret_delay;
-    if (opts & CMD_RETENTION) begin
+    // the retention option adds no second pass to the retention program
+    if ((opts & CMD_RETENTION) && active_cfg.alg != ALG_RETENTION) begin
       tb_cfg_t retention_cfg;
       retention_cfg = active_cfg;
       retention_cfg.alg = ALG_RETENTION;

@@ -201,10 +201,7 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Configuration
 
-// The retention pass alone is never combined with the retention option, because the
-// specification leaves open whether the option then adds a second pass.
-task automatic soak_configure(int group, int members, bit infield, bit ret_pause,
-                              bit retention_option = 1'b0);
+task automatic soak_configure(int group, int members, bit infield, bit ret_pause);
   int bank;
   int words[$];
   int select;
@@ -224,7 +221,7 @@ task automatic soak_configure(int group, int members, bit infield, bit ret_pause
   load_program(bank, words);
   select = (infield || chance(0.7)) ? ALG_RAM0 + bank : ALG_ROM;
   if (select == ALG_ROM && max_ops < 10) select = ALG_RAM0 + bank;
-  if (!infield && !retention_option && chance(0.1)) select = ALG_RETENTION;
+  if (max_ops >= 4 && chance(0.1)) select = ALG_RETENTION;
   set_alg(select, $urandom_range(3), $urandom_range(1));
   set_ret_delay(ret_pause ? soak_hold : $urandom_range(16, 2000));
   if (infield) begin
@@ -422,13 +419,13 @@ task automatic soak_offline(int cut);
     opts |= CMD_MISR;
     if (chance(0.5)) opts |= CMD_MISR_CHECK;
   end
-  soak_configure(group, members, 1'b0, ret_pause, (opts & CMD_RETENTION) != 0);
+  soak_configure(group, members, 1'b0, ret_pause);
   if (opts & CMD_MISR)
     for (int m = 0; m < NUM_MEMS; m++)
       if ((members >> m) & 1) set_misr_exp(m, chance(0.5) ? 0 : random_word(mem_width(m)));
 
-  what = $sformatf("round %0d: offline run of group %0d (memories 0x%0h, options 0x%0h)",
-                   soak_round, group, members, opts);
+  what = $sformatf("round %0d: offline run of group %0d (memories 0x%0h, options 0x%0h, ALG %0d)",
+                   soak_round, group, members, opts, active_cfg.alg);
   $display("%s, cut %0d", what, cut);
   soak_runs[$sformatf("offline cut %0d", cut)]++;
 
@@ -460,6 +457,7 @@ task automatic soak_offline(int cut);
   popped_log.delete();
   clear_irq();
   start_prod(group, opts);
+  $display("started at cycle %0d", last_cmd_cycle);
   cut_at = cycle_now() + $urandom_range(20, run_budget_cycles / 3);
   while (cycle_now() < cut_at && irq_done_rise < 0) begin
     bit valid;
@@ -503,8 +501,8 @@ task automatic soak_infield(int cut);
     return;
   end
   soak_configure(group, members, 1'b1, 1'b0);
-  what = $sformatf("round %0d: in-field run of group %0d (memories 0x%0h)", soak_round, group,
-                   members);
+  what = $sformatf("round %0d: in-field run of group %0d (memories 0x%0h, ALG %0d)", soak_round,
+                   group, members, active_cfg.alg);
   $display("%s, cut %0d", what, cut);
   soak_runs[$sformatf("in-field cut %0d", cut)]++;
 
@@ -549,11 +547,13 @@ task automatic test_soak();
   soak_hold = soak_max_ops * 2 * mem_words(NUM_MEMS == 1 ? 0 : 12) + 12_000;
   rounds = (NUM_MEMS == 1) ? 10 : 8;
   watchdog_limit = 3_000_000;
-  check_retention_marks = 1'b0;
+  check_retention_marks = 1'b1;
 
   for (int m = 0; m < NUM_MEMS; m++) begin
     soak_fuse_repair[m] = chance(0.3) ? random_repair(m, 1'b1, chance(0.5)) : '{default: 0};
     set_fuse_record(m, soak_fuse_repair[m]);
+    if (soak_fuse_repair[m].row0_en)
+      $display("memory %0d: fuse repair %p", m, soak_fuse_repair[m]);
   end
   bring_up();
   for (int m = 0; m < NUM_MEMS; m++) begin
@@ -648,6 +648,17 @@ task automatic test_retention_fail_marks();
   reg_read(ra("FF_INFO"), info);
   tb_check(info[31] && info[19:16] == 1 && info[22],
            $sformatf("FF_INFO 0x%08h after a fail in element 1 of the retention pass", info));
+  release_mems(1);
+
+  // with the retention program selected the option adds no second pass, so the stuck-at cell
+  // fails once, and the retention cells hold through the short pause
+  set_alg(ALG_RETENTION);
+  set_ret_delay(100);
+  commit_idle();
+  run_prod(1, CMD_RETENTION | CMD_LOG, 2);
+  tb_check(expect_log.size() == 1 && expect_log[0].retention,
+           $sformatf("model predicts %0d fail log entries for one retention pass",
+                     expect_log.size()));
   release_mems(1);
   stop_traffic();
   if (NUM_MEMS > 1) check_traffic_seen(all_mems_mask() & ~1);
