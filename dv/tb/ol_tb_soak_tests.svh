@@ -73,16 +73,22 @@ function automatic int soak_word(int m, ref bit used[int]);
   return addr;
 endfunction
 
-// A cell of a spare row, of the spare I/O in a spare row, or of the spare I/O of one word
-function automatic string soak_spare_cell(int m, ref bit used[int]);
-  int column;
-  column = $urandom_range((1 << mem_col_bits(m)) - 1);
-  case ($urandom_range(2))
-    0: return $sformatf("s%0d.%0d.%0d", $urandom_range(1), column,
-                        $urandom_range(mem_width(m) - 1));
-    1: return $sformatf("io.s%0d.%0d", $urandom_range(1), column);
-    default: return $sformatf("io.0x%0h", soak_word(m, used));
-  endcase
+// A cell of a spare row, of the spare I/O in a spare row, or of the spare I/O of one word, never
+// one that an earlier fault of the list named
+function automatic string soak_spare_cell(int m, ref bit used[int], ref bit spares[string]);
+  string name;
+  do begin
+    int column;
+    column = $urandom_range((1 << mem_col_bits(m)) - 1);
+    case ($urandom_range(2))
+      0: name = $sformatf("s%0d.%0d.%0d", $urandom_range(1), column,
+                          $urandom_range(mem_width(m) - 1));
+      1: name = $sformatf("io.s%0d.%0d", $urandom_range(1), column);
+      default: name = $sformatf("io.0x%0h", soak_word(m, used));
+    endcase
+  end while (spares.exists(name));
+  spares[name] = 1'b1;
+  return name;
 endfunction
 
 // One to three faults on some eligible memories. Coupling, decoder and retention faults make the
@@ -98,43 +104,43 @@ task automatic soak_faults(string path);
   $fdisplay(file, "# soak fault list, seed %0d, round %0d", test_seed, soak_round);
   for (int m = 0; m < NUM_MEMS; m++) begin
     bit used[int];
+    bit spares[string];
     soak_offline_only[m] = 1'b0;
     soak_has_retention[m] = 1'b0;
     soak_fault_words[m].delete();
     if (!soak_eligible(m) || !chance(NUM_MEMS == 1 ? 0.8 : 0.5)) continue;
     repeat ($urandom_range(1, 3)) begin
       int kind;
-      int a;
-      int v;
+      int aggressor;
+      int victim;
       string spare;
       kind = $urandom_range(10);
       case (kind)
         0, 1, 2, 3: begin
           string names[4] = '{"sa0", "sa1", "tf_up", "tf_down"};
-          spare = chance(0.2) ? soak_spare_cell(m, used) : "";
+          spare = chance(0.2) ? soak_spare_cell(m, used, spares) : "";
           if (spare != "") $fdisplay(file, "%0d %s %s", m, names[kind], spare);
           else $fdisplay(file, "%0d %s %s", m, names[kind], soak_cell(m, soak_word(m, used)));
         end
         4: begin
-          a = soak_word(m, used);
-          v = soak_word(m, used);
-          $fdisplay(file, "%0d cfid %s %s %s %0d", m, soak_cell(m, a),
-                    $urandom_range(1) ? "up" : "down", soak_cell(m, v), $urandom_range(1));
+          aggressor = soak_word(m, used);
+          victim = soak_word(m, used);
+          $fdisplay(file, "%0d cfid %s %s %s %0d", m, soak_cell(m, aggressor),
+                    $urandom_range(1) ? "up" : "down", soak_cell(m, victim), $urandom_range(1));
           soak_offline_only[m] = 1'b1;
         end
         5: begin
-          a = soak_word(m, used);
-          v = soak_word(m, used);
-          $fdisplay(file, "%0d cfst %s %0d %s %0d", m, soak_cell(m, a), $urandom_range(1),
-                    soak_cell(m, v), $urandom_range(1));
+          aggressor = soak_word(m, used);
+          victim = soak_word(m, used);
+          $fdisplay(file, "%0d cfst %s %0d %s %0d", m, soak_cell(m, aggressor),
+                    $urandom_range(1), soak_cell(m, victim), $urandom_range(1));
           soak_offline_only[m] = 1'b1;
         end
         6: begin
-          string aggressor;
-          a = soak_word(m, used);
-          aggressor = soak_cell(m, a);
-          $fdisplay(file, "%0d cfwd %s %0d %s", m, aggressor, $urandom_range(1),
-                    chance(0.5) ? aggressor : soak_cell(m, soak_word(m, used)));
+          string cell_name;
+          cell_name = soak_cell(m, soak_word(m, used));
+          $fdisplay(file, "%0d cfwd %s %0d %s", m, cell_name, $urandom_range(1),
+                    chance(0.5) ? cell_name : soak_cell(m, soak_word(m, used)));
           soak_offline_only[m] = 1'b1;
         end
         7: begin
@@ -142,9 +148,10 @@ task automatic soak_faults(string path);
           soak_offline_only[m] = 1'b1;
         end
         8, 9: begin
-          a = soak_word(m, used);
-          v = soak_word(m, used);
-          $fdisplay(file, "%0d %s 0x%0h 0x%0h", m, (kind == 8) ? "af_extra" : "af_shared", a, v);
+          aggressor = soak_word(m, used);
+          victim = soak_word(m, used);
+          $fdisplay(file, "%0d %s 0x%0h 0x%0h", m, (kind == 8) ? "af_extra" : "af_shared",
+                    aggressor, victim);
           soak_offline_only[m] = 1'b1;
         end
         default: begin
@@ -316,6 +323,7 @@ task automatic soak_check_bira(int members);
     repair[m] = found;
     model_repair(m);
     check_repair_outputs(m, "after the BIRA load");
+    soak_runs["BIRA repairs checked"]++;
   end
 endtask
 
@@ -344,6 +352,12 @@ task automatic soak_adopt_repair(int members);
     model_repair(m);
   end
 endtask
+
+function automatic void soak_count_results(int members, bit logged);
+  for (int m = 0; m < NUM_MEMS; m++)
+    if ((members >> m) & 1) soak_runs[$sformatf("verdict %0d", expect_verdict[m])]++;
+  if (logged) soak_runs["fail log entries checked"] += popped_log.size();
+endfunction
 
 //-------------------------------------------------------------------------------------------------
 // Resets
@@ -448,6 +462,7 @@ task automatic soak_offline(int cut);
       check_run(opts);
     end
     if (opts & CMD_BIRA) soak_check_bira(members);
+    soak_count_results(members, (opts & CMD_LOG) != 0);
     soak_release(members);
     return;
   end
@@ -508,6 +523,7 @@ task automatic soak_infield(int cut);
 
   if (cut == SOAK_NONE) begin
     run_infield();
+    soak_count_results(members, 1'b0);
     return;
   end
 
