@@ -921,9 +921,10 @@ These checks run in every test:
 - A watchdog ends a run after 2,000,000 cycles (3,000,000 in ``soak``).
 
 The monitor sees only pins, so it works out the collar's state from what it sees and from the
-runs that the testbench starts. A production start on the APB bus lets the memories of its group
-refuse requests from that write on, and a commit during the run does the same for memories that
-it moves into the group. They return to service at ``RELEASE`` or a collar reset. An in-field
+runs that the testbench starts. A production start, written over APB or through the TAP, lets
+the memories of its group refuse requests from that write on, and a commit during the run does
+the same for memories that it moves into the group. They return to service at ``RELEASE`` or a
+collar reset. An in-field
 window is inferred from the macro: a word of a memory in service counts as redirected from a
 test-side read of it (its save read comes first) until a functional transfer to it is next seen
 at the macro.
@@ -959,7 +960,12 @@ after its restore is not seen until a later read returns stale data.
 
 We checked that the checks can fail by breaking the testbench on purpose: a fault list loaded
 into the macros but not into the model, a preloaded word that differs between the two models,
-and a backdoor write behind the scoreboard each failed the run at once.
+and a backdoor write behind the scoreboard each failed the run at once. On a copy of the
+testbench, a monitor with a wait limit of zero and one that never marks a word redirected each
+failed ``infield_fault`` at once. The refusal and window rules also fired while the soak was
+written, on a run started through the TAP and on test operations in the collar's reset
+sequence, before the monitor was taught both. The scoreboard caught the fail of soak seed 6 in
+the known-issues list. The ownership rule has not fired.
 
 Tests
 ~~~~~
@@ -1251,10 +1257,11 @@ sometimes with random bits in the unused slots. Every memory carries traffic at 
 to 0.5 throughout, and the monitor above checks all of it.
 
 A complete run is checked as in the directed tests: verdicts, ``STATUS``, the interrupts, the
-first-fail records, the fail log and the signatures against the model. After a BIRA run a
-repairable memory must show, in ``REPAIR_W0`` and ``REPAIR_W1`` and at its repair outputs, an
-assignment that covers every fail of the model's fail map over both programs of the batch, and
-an unrepairable one must keep its repair and raise the repair interrupt. A cut run leaves every
+first-fail records, the fail log and the signatures against the model. After a BIRA run the
+repairable bit must match the model's exhaustive search over the fail map of both programs of
+the batch. A repairable memory must show, in ``REPAIR_W0`` and ``REPAIR_W1`` and at its repair
+outputs, an assignment that covers every fail of that map, and an unrepairable one must keep its
+repair and raise the repair interrupt. A cut run leaves every
 member with the model's verdict, aborted or none (none after ``rst_ni``), and the fail log
 popped before the cut must be the start of the model's log. A BIRA run cut short must leave each
 collar with its old repair or a covering one.

@@ -287,8 +287,9 @@ function automatic void soak_check_log_prefix(string what);
   end
 endfunction
 
-// BIRA: a repairable memory shows an assignment that covers every fail in the model's map, and
-// the collar drives it; an unrepairable one keeps its repair and raises the repair interrupt
+// BIRA: the verdict is the model's exhaustive one, a repairable memory shows an assignment that
+// covers every fail in the model's map and the collar drives it, and an unrepairable one keeps
+// its repair and raises the repair interrupt
 task automatic soak_check_bira(int members);
   bit [31:0] irq_status;
   reg_read(ra("IRQ_STATUS"), irq_status);
@@ -301,12 +302,12 @@ task automatic soak_check_bira(int members);
     select_mem(m);
     reg_read(ra("MEM_STATUS"), status);
     tb_check(status[11], $sformatf("memory %0d: not analysed after its BIRA run", m));
+    if (status[12] != (olm_bira_exhaustive(m) == 1))
+      tb_fail($sformatf("memory %0d: repairable bit %0d, the model's search says %0d", m,
+                        status[12], olm_bira_exhaustive(m)));
     if (!status[12]) begin
       tb_check(irq_status[2], $sformatf("memory %0d: unrepairable without the repair interrupt",
                                         m));
-      tb_check(status[13] || olm_bira_exhaustive(m) == 0,
-               $sformatf({"memory %0d: unrepairable without a table overflow, but the ",
-                          "model's search repairs it"}, m));
       check_repair_outputs(m, "after an unrepairable BIRA result");
       continue;
     end
