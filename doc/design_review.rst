@@ -24,14 +24,15 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - After either core reset the collars empty their test queues, and the controller waits for
        both resets to end and every collar to be idle, then resets credits, expectations and
        reservations.
-     - ``rst_mid_batch``, ``memrst_alone_traffic``, ``infield_rst_ctrl``, ``infield_memrst``
+     - ``rst_mid_batch``, ``memrst_alone_traffic``, ``infield_rst_ctrl``, ``infield_memrst``,
+       ``infield_rst_during_save``, ``infield_mem_rst_mid_window``
    * - DR-02
      - After ``rst_ni`` alone, soft allocation forgets a fuse repair held in a collar and hands
        the same spare row to a new fail.
      - high
      - The collar's repair register is the only record. Soft allocation captures the chain and
        takes a free entry from the target's own segment, or reports repair exhausted.
-     - planned ``infield_soft_repair_after_rst``
+     - ``infield_soft_repair_after_rst``
    * - DR-03
      - ``rst_ni`` pulses during the boot load, or the two resets are released in the other order,
        and no boot follows, so ready stays low for ever.
@@ -45,28 +46,28 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - high
      - In service only a new row repair in a free entry is accepted, through a repair window.
        Rewrites, clears and spare I/O changes need a claimed or dirty memory.
-     - ``sw_repair_in_service_refused``; the window path is planned
+     - ``sw_repair_in_service_refused``, ``sw_repair_in_service``, ``sw_repair_live_window``
    * - DR-05
      - An address-mode commit takes effect at a slide, so the slide restores and saves the wrong
        words and the test writes words that were never saved.
      - high
      - In-field runs always use column-fast addressing, the address mode commits only at a run
        start, and the collar keeps the physical address of each saved word.
-     - planned ``infield_rowfast_commit``
+     - ``infield_rowfast_commit``
    * - DR-06
      - A coupling fault seen only by a window's last read reaches the controller after the slide
        has already returned the row to service.
      - high
      - Every window ends with a fence, and the slide or close waits for the fence beat and every
        compare of the window.
-     - planned ``infield_window_edge_soft_repair``
+     - ``infield_window_edge_soft_repair``
    * - DR-07
      - A functional write meets the restore write of the same word and the port choice forms a
        combinational loop.
      - medium
      - Test-side operations use the macro only in a cycle with no functional request, and a word
        stays redirected through the cycle of its restore write.
-     - window model check (``make model``), ``make elab``; planned ``infield_restore_collision``
+     - window model check (``make model``), ``make elab``, ``infield_restore_collision``
    * - DR-08
      - At 16 MHz TCK the result of a JTAG access cannot be ready at the next Capture-DR, and the
        polling scan repeats the access and its side effects.
@@ -97,7 +98,7 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - An in-field abort waits for a window whose reads wait for a full fail FIFO that nobody pops.
      - medium
      - An in-field abort skips the window's remaining test operations and closes the window.
-     - ``infield_abort`` (without a full FIFO); planned ``infield_abort_fifo_full``
+     - ``infield_abort``, ``infield_abort_fifo_full``
    * - DR-13
      - An offline claim waits for a cycle without a functional request and never gets one.
      - medium
@@ -138,7 +139,7 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - high
      - After two cycles of blocking, the collar holds ready low for one cycle and issues the
        pending test-side operation. The stolen cycle counts in the four-cycle wait bound.
-     - window model check (``make model``); planned ``infield_busy_abort``
+     - window model check (``make model``), ``infield_busy_abort``
    * - R2-5
      - Software edits a shadow field or the microcode after a commit but before its boundary, and
        the engine runs half of each.
@@ -152,3 +153,145 @@ the test plan, and ``known_issues.rst`` for tests not yet written or passing).
      - medium
      - A software repair of a memory that a run is testing waits until its batch has ended.
      - ``sw_repair_mid_run``
+
+Soft repair and software repair
+-------------------------------
+
+A third reading covered the change that added soft repair in operation and software repair of
+memories in service. It worked cases through the specification and the unit contracts of the
+repair chain, ``ol_repair``, ``ol_online`` and the collar's window and repair windows, and added
+the cases R3-1 to R3-12. The fix column gives the fix as it was built, except for R3-12, whose
+fix is still the proposal.
+
+We also recomputed the in-field budget. With the steal rule and a refused request held into the
+next cycle, a window access takes 1.86 cycles on average at 50 % load, so a fault-free walk over
+memory 0 takes about 1,023 windows of 88 accesses and some 17 idle cycles each, or 184,000
+cycles. That leaves about 36,000 cycles of the 220,000-cycle target. Each spare taken adds one
+chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 180 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - R3-1
+     - Memory 2 is dirty with entry 0 on row 0x10. Software clears entry 0 through ``SW_REPAIR``,
+       writes word 0x40 and writes ``RELEASE`` while the chain operation is still busy. The
+       update then remaps a row of a memory in service with no window, and the next read of
+       0x40 returns the array row instead of the write.
+     - high
+     - ``RELEASE`` naming the memory of a busy software repair is refused with ``pslverr_o``
+       (``ol_apb``). The specification says that a change to a dirty memory moves no data, so
+       software rewrites the remapped rows once ``STATUS`` shows done.
+     - planned ``sw_repair_release_busy``
+   * - R3-2
+     - The specification picks the software repair case by the activity when the request
+       arrives. A request for row 0x10 (two column bits) arrives just after the boundary of the
+       window at 0x40. It counts as inside the live window, so the register changes at the next
+       boundary, after the slide to 0x44 has put the row back in service, and a read of 0x40
+       returns the spare row.
+     - medium
+     - The specification now picks the case at the window boundary that serves the request, as
+       ``ol_online`` already did. A request that arrives after the walk's last boundary runs
+       once the walk has ended.
+     - planned ``infield_sw_repair_after_boundary``
+   * - R3-3
+     - ``SW_REPAIR`` asks for row 0x100 of a memory with 64 rows. The row open's index lies
+       above the word count, so the collar may drop it, while the macro compares only its own
+       row bits and remaps row 0 without redirecting it. ``REPAIR_W0`` shows a row the memory
+       does not have.
+     - medium
+     - ``ol_repair`` refuses a request that enables a row entry with a row at or above the
+       memory's row count, without the repair interrupt, in and out of service.
+     - planned ``sw_repair_row_range``
+   * - R3-4
+     - A request for row 0x11 is served at the boundary of the window at 0x40 and takes entry 0,
+       but the row stays redirected until the slide to 0x48. At the boundary of 0x44 the request
+       is still valid, is served again, gets ``ROW_IN_SPARE`` and ends as refused. An abort in
+       the window at 0x44 does the same, because an aborted walk runs the request again after
+       the walk.
+     - medium
+     - No change to the RTL: ``ol_online`` keeps ``svc_inside`` from the update until the
+       restoring slide or close, serves no request while it is set, and ``ol_repair`` ends the
+       request with the update's result. The specification now says that such a request is
+       served once and is done by that slide or close, also under an abort.
+     - planned ``infield_sw_repair_staying_row``
+   * - R3-5
+     - A window runs from microcode bank 0 while an ``ALG`` commit to bank 1 is pending. The
+       window fails and the commit applies at its fence wait, so bank 0 is writable again during
+       the spare-row update. A write to ``UCODE0[0]`` then changes the rerun, which runs the
+       window's algorithm from bank 0 and fails on a good repair.
+     - medium
+     - The walk moves the algorithm and window groups at the boundary only once the window's
+       repair and rerun are done, so the rerun's bank is still the active one and writes to it
+       are refused.
+     - planned ``infield_rerun_ucode_write``
+   * - R3-6
+     - Memory 3 has weight 8 and the budget is 4. A software repair of memory 3 in service runs a
+       repair window at once, so a memory whose weight alone exceeds the budget has save and
+       restore operations in flight, and the weight-sum assertion fires.
+     - medium
+     - A repair window counts the memory's weight. A request for a memory whose weight alone
+       exceeds the active budget is refused when written, or while it waits for its window, and
+       with no run active a power commit waits for the end of a repair window.
+     - planned ``sw_repair_over_budget``
+   * - R3-7
+     - An in-field run reaches memory 5, left dirty by a production run, since nothing says the
+       walk skips it. A software repair of the dirty memory has no batch to wait for and remaps
+       row 0x10 in the middle of an element of the window at 0x40. A functional write to a
+       redirected word of a dirty memory may also go to the macro and be overwritten by the
+       close.
+     - medium
+     - The walk passes over a member that is not in service and leaves its verdict at none
+       (``ol_online`` ``in_service_i``), so no window is ever open on a claimed or dirty
+       collar.
+     - planned ``infield_dirty_member``
+   * - R3-8
+     - Memory 0 has a bit stuck in every word and soft repair is on. The first window takes both
+       spares, and every later window has two failing rows with no free entry. ``ol_repair``
+       still runs a capture and a rotation for each, about 1.09 million cycles in all, and even
+       the one-memory build needs about 257,000 cycles for the walk.
+     - medium
+     - ``ROW_NO_FREE`` and ``ROW_IN_SPARE`` are answered from the image within two cycles and
+       without a chain operation. The target stays unconditional, since a memory takes at most
+       two spares and so at most two rotations and reruns.
+     - planned ``infield_soft_repair_column_time``
+   * - R3-9
+     - ``SOFT_REPAIR`` is set, and a commit that clears it arrives during a window that then
+       fails. The walk applies the commit at the fence wait and repairs nothing, but the
+       specification's "enabled for the window" repairs the window.
+     - low
+     - The window keeps the ``SOFT_REPAIR`` value that was active at its open or slide, as its
+       rerun keeps the window's algorithm, and the specification says so.
+     - planned ``infield_soft_repair_commit``
+   * - R3-10
+     - ``rst_ni`` pulses while a software repair is busy. The specification gives neither the
+       request's outcome in ``STATUS`` nor whether the entry was written, which depends on the
+       step the reset met.
+     - low
+     - The specification states that ``rst_ni`` drops a busy request without an outcome, that
+       the update is applied whole or not at all, and that ``REPAIR_W0`` and ``REPAIR_W1`` show
+       after the image refresh whether the entry was written.
+     - planned ``sw_repair_rst_ctrl``
+   * - R3-11
+     - ``mem_rst_ni`` arrives after ``ol_repair`` has decided a row repair from an image with
+       entry 0 enabled. The reset segments return zero bits, so ``a_image_tracks_chain`` fires
+       in a legal reset test even though the update is cancelled.
+     - low
+     - No change was needed: the assertion already compares only while the target's
+       repair-loaded flag is set and no cancel has been latched, and the flag falls with the
+       isolation, before the collars' segments are reset.
+     - planned ``infield_memrst_row_repair``
+   * - R3-12
+     - A test cannot check the codes of ``STATUS[13:12]``, the states offline and repairing in
+       ``MEM_STATUS``, or ``SW_REPAIR`` target 3 with enable clear. A failing fuse-repaired row
+       raises the repair interrupt under Soft repair but is missing from the interrupt table.
+     - low
+     - The specification gives every code and state with the event that sets it, and the
+       interrupt table lists a fail in a row that an enabled entry already names.
+     - planned register checks in ``sw_repair_in_service_refused`` and
+       ``infield_soft_repair_spare_fail``

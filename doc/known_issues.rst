@@ -12,27 +12,10 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Soft repair in operation
-     - The in-field walk ignores ``SOFT_REPAIR``. A window fail gives the fail verdict, but no spare
-       row is taken and no rerun follows, so the window rules for soft repair (the abort and
-       collar-reset cases found by the window models) are specified but not built.
-   * - Software repair of a memory in service
-     - Needs the repair window, so such requests are refused with the refused status for now.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet, so the 90% line and branch figure and
        the routed, timed and equivalence-checked layout are not measured. ``make formal`` exists
        and passes but is not part of ``make ci``.
-   * - The four-instance JTAG chain at the top level
-     - The TAP was run in a chain of four instances only in a bench outside the test suite. No
-       committed test runs four instances of ``ol_mbist``.
-
-Tests planned from the window models
-------------------------------------
-
-The window protocol models gave four counterexamples, each now a rule of the specification.
-``infield_rst_during_save`` and ``infield_mem_rst_mid_window`` (stimulus and checks in
-``verification.rst``) are not yet written as top-level tests. ``infield_abort_during_repair``
-and ``infield_mem_rst_during_repair`` need soft repair, which is not built.
 
 Weaknesses
 ----------
@@ -42,9 +25,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone
-     - The register file keeps a copy of the repair it wrote, and the controller reset clears it,
-       while the collars keep their repairs. The copy returns with the next chain operation.
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
@@ -65,9 +45,6 @@ Weaknesses
      - Memories with coupling, decoder or retention faults never run in-field, MISR is never
        combined with BIRA or fail logging, and soft repair and software repair in service are
        not drawn.
-   * - In-field runs of the retention pass
-     - Nothing prevents ``ALG.select = 3`` in an in-field run, which would pause each window.
-       The reference model's window walk has no pause, and no test covers it.
    * - Full Verilator build of the testbench
      - It takes about twenty minutes and hits an internal error with ``--debug``, which the
        coverage step will have to work around.

@@ -9,19 +9,52 @@ localparam int WINDOW_SLIDE = 4;
 
 int infield_group_shadow;
 int infield_group_active;
+longint infield_refused[MAX_MEMS];
+longint infield_test_cycles[MAX_MEMS][$];
 bit avoid_traffic_stop;
 
 //-------------------------------------------------------------------------------------------------
 // Checking
 
-// The shared monitor checks every memory. For the members of a run we also keep the cycles of
-// their test-side accesses.
+// The shared functional monitor checks every memory. For the members of a run we also record
+// the cycles of their test-side accesses and count their refusals.
+task automatic infield_watch(int m);
+  virtual ol_func_if vif;
+  bit prev_transfer;
+  bit prev_men;
+  int prev_addr;
+  int prev_mem_addr;
+  vif = func_vifs[m];
+  prev_transfer = 1'b0;
+  prev_men = 1'b0;
+  forever begin
+    @(vif.mon);
+    if (!vif.rst_n) begin
+      prev_transfer = 1'b0;
+      prev_men = 1'b0;
+      continue;
+    end
+
+    if (prev_transfer && vif.mon.err) infield_refused[m]++;
+    if (prev_men && !(prev_transfer && !vif.mon.err && prev_mem_addr == prev_addr))
+      infield_test_cycles[m].push_back(cycle_now() - 1);
+
+    prev_transfer = vif.mon.req && vif.mon.ready;
+    prev_addr = int'(vif.mon.addr);
+    prev_men = vif.mon.men;
+    prev_mem_addr = int'(vif.mon.mem_addr);
+  end
+endtask
+
 task automatic watch_members(int mask);
   for (int m = 0; m < NUM_MEMS; m++) begin
+    automatic int k = m;
     if (!((mask >> m) & 1)) continue;
-    monitors[m].test_cycles.delete();
-    monitors[m].record_test_cycles = 1'b1;
+    fork
+      infield_watch(k);
+    join_none
   end
+  #0;
 endtask
 
 // Random traffic on one memory that never touches one word, through the directed queue
@@ -55,17 +88,16 @@ endfunction
 function automatic int ops_between(int m, longint from_cycle, longint to_cycle);
   int count;
   count = 0;
-  foreach (monitors[m].test_cycles[i])
-    if (monitors[m].test_cycles[i] >= from_cycle && monitors[m].test_cycles[i] <= to_cycle)
-      count++;
+  for (int i = 0; i < infield_test_cycles[m].size(); i++)
+    if (infield_test_cycles[m][i] >= from_cycle && infield_test_cycles[m][i] <= to_cycle) count++;
   return count;
 endfunction
 
 task automatic check_no_refusals(int mask);
   for (int m = 0; m < NUM_MEMS; m++)
-    if (((mask >> m) & 1) && scoreboards[m].refused_reads + scoreboards[m].refused_writes != 0)
+    if (((mask >> m) & 1) && infield_refused[m] != 0)
       tb_fail($sformatf("memory %0d: %0d functional requests refused while in service", m,
-                        scoreboards[m].refused_reads + scoreboards[m].refused_writes));
+                        infield_refused[m]));
 endtask
 
 //-------------------------------------------------------------------------------------------------
@@ -121,7 +153,7 @@ function automatic void predict_infield();
 endfunction
 
 task automatic start_infield();
-  for (int m = 0; m < NUM_MEMS; m++) monitors[m].test_cycles.delete();
+  for (int m = 0; m < NUM_MEMS; m++) infield_test_cycles[m].delete();
   reg_write(ra("CMD"), CMD_RUN_INFIELD);
   last_cmd_cycle = apb.last_cycle;
 endtask
@@ -186,9 +218,9 @@ task automatic test_infield_cm_time();
   tb_check(traffic[0].max_wait <= 4,
            $sformatf("a functional request waited %0d cycles", traffic[0].max_wait));
   expected_ops = expected_test_ops(0, ALG_ROM);
-  tb_check(monitors[0].test_cycles.size() == expected_ops,
+  tb_check(infield_test_cycles[0].size() == expected_ops,
            $sformatf("%0d test operations reached memory 0, expected %0d",
-                     monitors[0].test_cycles.size(), expected_ops));
+                     infield_test_cycles[0].size(), expected_ops));
   check_service_state(0, "state after the in-field run");
 
   stop_traffic();
@@ -402,24 +434,24 @@ task automatic test_infield_group_budget();
     longint expected_ops;
     m = members[i];
     if (expect_verdict[m] == VERDICT_SKIPPED) begin
-      tb_check(monitors[m].test_cycles.size() == 0,
+      tb_check(infield_test_cycles[m].size() == 0,
                $sformatf("skipped memory %0d got %0d test operations", m,
-                         monitors[m].test_cycles.size()));
+                         infield_test_cycles[m].size()));
       continue;
     end
     expected_ops = expected_test_ops(m, active_cfg.alg);
     tb_check(expect_verdict[m] == VERDICT_PASS,
              $sformatf("model predicts verdict %0d for memory %0d", expect_verdict[m], m));
-    tb_check(monitors[m].test_cycles.size() == expected_ops,
+    tb_check(infield_test_cycles[m].size() == expected_ops,
              $sformatf("%0d test operations reached memory %0d, expected %0d",
-                       monitors[m].test_cycles.size(), m, expected_ops));
-    if (monitors[m].test_cycles.size() == 0) continue;
-    $display("memory %0d: test operations from cycle %0d to %0d", m, monitors[m].test_cycles[0],
-             monitors[m].test_cycles[$]);
-    tb_check(monitors[m].test_cycles[0] > previous_last,
+                       infield_test_cycles[m].size(), m, expected_ops));
+    if (infield_test_cycles[m].size() == 0) continue;
+    $display("memory %0d: test operations from cycle %0d to %0d", m, infield_test_cycles[m][0],
+             infield_test_cycles[m][$]);
+    tb_check(infield_test_cycles[m][0] > previous_last,
              $sformatf("memory %0d started at cycle %0d, before the previous member ended at %0d",
-                       m, monitors[m].test_cycles[0], previous_last));
-    previous_last = monitors[m].test_cycles[$];
+                       m, infield_test_cycles[m][0], previous_last));
+    previous_last = infield_test_cycles[m][$];
   end
   for (int m = 0; m < NUM_MEMS; m++) begin
     if ((member_mask >> m) & 1) continue;

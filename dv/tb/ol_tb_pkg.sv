@@ -699,7 +699,8 @@ package ol_tb_pkg;
   // comes first) until a functional transfer to it is next seen at the macro. An accepted
   // transfer that the macro does not see must hit such a word, and a test-side write in service
   // must too. The restore writes functional data back, so test writes in service do not mark
-  // the scoreboard.
+  // the scoreboard. A test that compares read data with the reference model itself clears
+  // check_data, and every other rule stays on.
   class ol_func_monitor;
     virtual ol_func_if vif;
     ol_func_scoreboard scoreboard;
@@ -708,6 +709,7 @@ package ol_tb_pkg;
     int col_bits;
     int wait_limit;
     longint unsigned wmask;
+    bit check_data;
     bit redirected[];
     longint last_test_access;
     longint first_refused;
@@ -730,6 +732,7 @@ package ol_tb_pkg;
       wmask = scoreboard.wmask;
       this.col_bits = col_bits;
       wait_limit = 4;
+      check_data = 1'b1;
       redirected = new[words];
       last_test_access = -1;
       first_refused = -1;
@@ -819,7 +822,7 @@ package ol_tb_pkg;
               shadow_transfers++;
             end
             if (prev_we) scoreboard.write(prev_addr, prev_wdata, prev_bmask);
-            else scoreboard.check_read(prev_addr, vif.mon.rdata);
+            else if (check_data) scoreboard.check_read(prev_addr, vif.mon.rdata);
           end
         end
 

@@ -1955,10 +1955,12 @@ task automatic run_test(string name);
     "boot_rst_during_load": test_boot_rst_during_load();
     "retention_drf": test_retention_drf();
     "bira_existing_repair": test_bira_existing_repair();
+    "bira_runs_random": test_bira_runs_random();
     "offline_cm_time": test_offline_cm_time();
     "soak", "retention_fail_marks", "repair_image_after_rst": run_soak_test(name);
     default: begin
-      if (name.len() > 6 && name.substr(0, 5) == "fault_")
+      if (is_repair_test(name)) run_repair_test(name);
+      else if (name.len() > 6 && name.substr(0, 5) == "fault_")
         test_fault(name.substr(6, name.len() - 1));
       else if (name.len() > 8 && name.substr(0, 7) == "infield_") run_infield_test(name);
       else if (is_extra_test(name)) run_extra_test(name);
