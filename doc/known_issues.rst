@@ -57,16 +57,14 @@ Failing tests
 
    * - Test
      - State
-   * - ``soak`` seed 6 (sixteen-memory build, marked ``known``)
-     - Memory 14 has a fuse repair with the spare I/O on bit 13. A BIRA run of it starts at
-       cycle 71,727 under traffic, and the functional read of 0x85 accepted at cycle 71,732
-       returns bit 13 from the array instead of the spare I/O (0xC543, last write 0xE543). The
-       repair outputs seem to be disabled for the claim before the last functional read has used
-       them, which breaks the rule that a functional read returns the last functional write.
-   * - ``repair_image_after_rst`` (both configurations, marked ``known``)
-     - ``REPAIR_W0`` and ``REPAIR_W1`` read zero after ``rst_ni`` alone, and still after an
-       offline run without BIRA, while the collars drive their fuse repair. The refreshed
-       repair image is specified but not yet in the RTL.
+   * - ``bira_claim_reads`` (both configurations, marked ``known``)
+     - A memory with a fuse repair on the spare I/O takes a read in every cycle while a BIRA run
+       claims it. A read accepted just before the claim returns the array bit instead of the
+       spare I/O bit (one-memory build, cycle 65,919: 0xEEED9C33 at 0x7E8, last write
+       0xFEED9C33 with the spare I/O on bit 28). The repair outputs seem to be disabled before
+       the last functional read has used them, which breaks the rule that a functional read
+       returns the last functional write. Soak seed 6 of the sixteen-memory build found it and
+       passes since a timing change moved its reads off the claim.
 
 Mutants not yet caught
 ----------------------

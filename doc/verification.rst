@@ -1032,8 +1032,9 @@ and a backdoor write behind the scoreboard each failed the run at once. On a cop
 testbench, a monitor with a wait limit of zero and one that never marks a word redirected each
 failed ``infield_fault`` at once. The refusal and window rules also fired while the soak was
 written, on a run started through the TAP and on test operations in the collar's reset
-sequence, before the monitor was taught both. The scoreboard caught the fail of soak seed 6 in
-the known-issues list. The ownership rule has not fired.
+sequence, before the monitor was taught both. The scoreboard caught the fail of
+``bira_claim_reads`` in the known-issues list, first seen in soak seed 6. The ownership rule
+has not fired.
 
 Four instances on one JTAG chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1335,7 +1336,7 @@ fixed.
      - 1, 16
      - Random microcode, faults, runs, commits, aborts and resets under traffic, described
        below.
-     - passing, except seed 6 of the sixteen-memory build (listed as known)
+     - passing
    * - ``retention_fail_marks``
      - 1, 16
      - A RAM program whose elements 1 and 3 read, then the retention option with
@@ -1344,11 +1345,18 @@ fixed.
        whose algorithm passes shows the pass's first fail with the bit. With the retention
        program selected, the option adds no second pass.
      - passing
+   * - ``bira_claim_reads``
+     - 1, 16
+     - Fuse repair with the spare I/O on a random bit, every word written under it, then four
+       BIRA runs with a read in every cycle across the claim, each after ``mem_rst_ni`` reloads
+       the repair that the run before cleared.
+     - failing: a read just before the claim returns the array bit (listed as known)
    * - ``repair_image_after_rst``
      - 1, 16
      - Random fuse repair on every memory, ``rst_ni`` alone under traffic, then ``REPAIR_W0``,
-       ``REPAIR_W1`` and the repair outputs of every memory, before and after an offline run.
-     - failing: the image reads zero after ``rst_ni`` alone (listed as known)
+       ``REPAIR_W1`` and the repair outputs of every memory once an offline run of one memory
+       is active (the chain capture comes before it) and after the run.
+     - passing
 
    * - ``infield_soft_repair``
      - 1, 16

@@ -692,8 +692,10 @@ task automatic check_repair_images(string what);
   end
 endtask
 
-// Fuse-loaded repair on every memory, rst_ni alone under traffic, and the image before and
-// after an offline run of one small memory
+// Fuse-loaded repair on every memory, rst_ni alone under traffic, and the image while and after
+// an offline run of one small memory. The controller captures the chain during its
+// resynchronization and the specification bounds that only by the start of the next run, so the
+// image after the reset is read once the run is active.
 task automatic test_repair_image_after_rst();
   int m;
   int elements[$];
@@ -705,19 +707,71 @@ task automatic test_repair_image_after_rst();
   check_repair_images("after the boot load");
 
   pulse_rst($urandom_range(1, 20));
-  wait_cycles($urandom_range(0, 2 * RESYNC_CYCLES));
   reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
-  check_repair_images("after rst_ni alone");
-
   m = small_mem();
   isolate(m);
   elements = '{uc_word(UC_ORDER_UP, '{OP_W1}, 1'b0), uc_word(UC_ORDER_DOWN, '{OP_R1}, 1'b1)};
   load_program(1, elements);
   set_alg(ALG_RAM1);
   commit_idle();
-  run_prod(1);
-  check_repair_images("after an offline run");
+  predict_prod(1, 0);
+  popped_log.delete();
+  clear_irq();
+  start_prod(1, 0);
+  do begin
+    bit [31:0] status;
+    reg_read(ra("STATUS"), status);
+    if (status & STATUS_RUN_ACTIVE) break;
+  end while (cycle_now() < last_cmd_cycle + 4000);
+  tb_check(irq_done_rise < 0 && cycle_now() < last_cmd_cycle + 4000,
+           "the run did not become active within 4000 cycles of its start");
+  $display("run active %0d cycles after the CMD access", cycle_now() - last_cmd_cycle);
+  check_repair_images("after rst_ni alone, with the run active");
+  wait_done(run_budget_cycles);
+  scoreboards[m].expect_refused_reads = 1'b1;
+  check_run(0);
+  check_repair_images("after the offline run");
   release_mems(1 << m);
+  stop_traffic();
+  check_traffic_seen(all_mems_mask());
+endtask
+
+// Reads in every cycle while a BIRA run claims a memory whose fuse repair has the spare I/O on.
+// The spare I/O column and the array cell of its bit hold different data, so a read that meets
+// the repair bypass returns the array bit. The BIRA run clears the unneeded repair, so each round
+// reloads it with mem_rst_ni.
+task automatic test_bira_claim_reads();
+  int m;
+  tb_repair_t rep;
+  m = small_mem();
+  rep = '{default: 0};
+  rep.io_en = 1'b1;
+  rep.io = $urandom_range(mem_width(m) - 1);
+  set_fuse_record(m, rep);
+  bring_up();
+  isolate(m);
+  commit_idle();
+  traffic_except(1 << m, 0.3);
+
+  for (int round = 0; round < 4; round++) begin
+    if (round > 0) begin
+      soak_fuse_repair[m] = rep;
+      soak_mem_rst();
+    end
+    for (int addr = 0; addr < mem_words(m); addr++) begin
+      bit err;
+      longint unsigned rdata;
+      traffic[m].access(1'b1, addr, random_word(mem_width(m)), width_mask(mem_width(m)), err,
+                        rdata);
+    end
+    set_traffic(m, 1.0, 0.0);
+    wait_cycles($urandom_range(1, 8));
+    isolate(m);
+    commit_idle();
+    run_prod(1, CMD_BIRA);
+    set_traffic(m, 0.0);
+    release_mems(1 << m);
+  end
   stop_traffic();
   check_traffic_seen(all_mems_mask());
 endtask
@@ -727,6 +781,7 @@ task automatic run_soak_test(string name);
     "soak": test_soak();
     "retention_fail_marks": test_retention_fail_marks();
     "repair_image_after_rst": test_repair_image_after_rst();
+    "bira_claim_reads": test_bira_claim_reads();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask

@@ -1957,7 +1957,8 @@ task automatic run_test(string name);
     "bira_existing_repair": test_bira_existing_repair();
     "bira_runs_random": test_bira_runs_random();
     "offline_cm_time": test_offline_cm_time();
-    "soak", "retention_fail_marks", "repair_image_after_rst": run_soak_test(name);
+    "soak", "retention_fail_marks", "repair_image_after_rst", "bira_claim_reads":
+      run_soak_test(name);
     default: begin
       if (is_repair_test(name)) run_repair_test(name);
       else if (name.len() > 6 && name.substr(0, 5) == "fault_")
