@@ -297,6 +297,8 @@ module ol_tb_node #(
   `include "ol_tb_infield_tests.svh"
   `include "ol_tb_extra_tests.svh"
   `include "ol_tb_bira_tests.svh"
+  `include "ol_tb_repair_tests.svh"
+  `include "ol_tb_soak_tests.svh"
 
   // Chain tests
   // The reference model keeps one state per instance. Every stretch of model calls starts with
