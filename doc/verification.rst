@@ -1517,8 +1517,8 @@ Soak
 ~~~~
 
 ``soak`` combines the features that the directed tests take one at a time. A seed draws a random
-fuse repair for some memories and then runs 10 rounds (8 in the sixteen-memory build, to stay
-within a minute). Each round may load a new fault list and then does one of these:
+fuse repair for some memories and then runs 10 rounds (8 in the sixteen-memory build, to keep
+each run short). Each round may load a new fault list and then does one of these:
 
 - an offline run of one to four memories (memory 0 in the one-memory build, the memories of up
   to 1,024 words in the other) with random BIRA, fail logging, retention option and MISR,
@@ -1530,7 +1530,8 @@ outside the run), or is cut by an abort, ``rst_ni`` or ``mem_rst_ni`` at a rando
 Before each run the budget, weights, groups, background, direction, address mode and
 ``RET_DELAY`` are drawn and committed, and a random legal program goes into a random RAM bank:
 a write-only first element, then up to three elements of one to four operations in any order,
-sometimes with random bits in the unused slots. Every memory carries traffic at a load of 0.1
+sometimes with random bits in the unused slots. In the sixteen-memory build some offline runs
+use March C- from the ROM instead. Every memory carries traffic at a load of 0.1
 to 0.5 throughout, and the monitor above checks all of it.
 
 A complete run is checked as in the directed tests: verdicts, ``STATUS``, the interrupts, the
