@@ -1,6 +1,7 @@
 +incdir+.
 ol_pkg.sv
 ol_sync.sv
+ol_rst_sync.sv
 ol_ram.sv
 ol_rst_ctrl.sv
 ol_stage.sv
@@ -12,6 +13,7 @@ ol_sched_fit.sv
 ol_sched_collars.sv
 ol_sched.sv
 ol_march.sv
+ol_fifo.sv
 ol_resp.sv
 ol_diag.sv
 ol_bira.sv
