@@ -58,14 +58,6 @@ Failing tests
 
    * - Test
      - State
-   * - ``bira_claim_reads`` (both configurations, marked ``known``)
-     - A memory with a fuse repair on the spare I/O takes a read in every cycle while a BIRA run
-       claims it. A read accepted just before the claim returns the array bit instead of the
-       spare I/O bit (one-memory build, cycle 65,919: 0xEEED9C33 at 0x7E8, last write
-       0xFEED9C33 with the spare I/O on bit 28). The repair outputs seem to be disabled before
-       the last functional read has used them, which breaks the rule that a functional read
-       returns the last functional write. Soak seed 6 of the sixteen-memory build found it and
-       passes since a timing change moved its reads off the claim.
 
 Mutants not yet caught
 ----------------------

@@ -1073,8 +1073,8 @@ and a backdoor write behind the scoreboard each failed the run at once. On a cop
 testbench, a monitor with a wait limit of zero and one that never marks a word redirected each
 failed ``infield_fault`` at once. The refusal and window rules also fired while the soak was
 written, on a run started through the TAP and on test operations in the collar's reset
-sequence, before the monitor was taught both. The scoreboard caught the fail of
-``bira_claim_reads`` in the known-issues list, first seen in soak seed 6. The ownership rule
+sequence, before the monitor was taught both. The scoreboard caught a read that met a BIRA
+claim, first in soak seed 6 and then in ``bira_claim_reads``, before the collar was fixed. The ownership rule
 has not fired.
 
 Four instances on one JTAG chain
@@ -1391,7 +1391,7 @@ fixed.
      - Fuse repair with the spare I/O on a random bit, every word written under it, then four
        BIRA runs with a read in every cycle across the claim, each after ``mem_rst_ni`` reloads
        the repair that the run before cleared.
-     - failing: a read just before the claim returns the array bit (listed as known)
+     - passing
    * - ``repair_image_after_rst``
      - 1, 16
      - Random fuse repair on every memory, ``rst_ni`` alone under traffic, then ``REPAIR_W0``,

@@ -298,7 +298,6 @@ module ol_tb_node #(
   `include "ol_tb_extra_tests.svh"
   `include "ol_tb_repair_tests.svh"
   `include "ol_tb_bira_tests.svh"
-  `include "ol_tb_repair_tests.svh"
   `include "ol_tb_soak_tests.svh"
 
   // Chain tests

@@ -197,6 +197,8 @@ module tb_chain #(
   task automatic chain_write(int node, int unsigned addr, bit [31:0] data,
                              bit expect_error = 1'b0);
     jtag_result_t result;
+    // the instance's functional monitor follows production starts
+    if (addr == node0.ra("CMD")) `ON_NODE(node, note_command(data))
     host.chain_access(node, 1'b1, 12'(addr), data, result);
     chain_check(result, expect_error, $sformatf("instance %0d: TAP write 0x%08h to 0x%03h", node,
                                                 data, addr));
