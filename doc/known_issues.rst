@@ -53,11 +53,7 @@ Weaknesses
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - State
+No test of the list is marked ``known`` at present.
 
 Mutants not yet caught
 ----------------------
