@@ -82,7 +82,7 @@ task automatic model_watch(int m);
   int prev_mem_addr;
   longint unsigned prev_din;
   vif = func_vifs[m];
-  monitors[m].enabled = 1'b0;
+  monitors[m].check_data = 1'b0;
   prev_transfer = 1'b0;
   prev_men = 1'b0;
   forever begin
