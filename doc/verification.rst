@@ -1836,7 +1836,9 @@ fixed.
      - 1, 16
      - ``rst_ni`` at six offsets across a free-row repair window under traffic. The status reads
        idle after the reset, the repair outputs show the row either written or not, and
-       ``REPAIR_W0``/``W1`` agree after the refresh. Every read matches the model.
+       ``REPAIR_W0``/``W1`` agree after the refresh. When the row was written, the model moves
+       its data into the spare row as the collar's own restore does. Every word of the row is
+       then read back, and every read matches the model.
      - passing
    * - ``infield_memrst_row_repair``
      - 1, 16

@@ -1533,8 +1533,21 @@ task automatic test_sw_repair_rst_ctrl();
                                              repair[m]));
     $display("round %0d: rst_ni %0d cycles after the request, row 0x%0h %s", round, round * step,
              row, (found == repair[m]) ? "not written" : "written");
-    repair[m] = found;
-    model_repair(m);
+
+    // A written entry comes with the row's data, because the collar restores its window into the
+    // spare row on its own. The model moves the row the same way, so a lost restore shows up in
+    // the row reads below.
+    if (found != repair[m]) begin
+      int entry;
+      entry = olm_sw_repair_free(m, row);
+      tb_check(entry == (repair[m].row0_en ? 1 : 0),
+               $sformatf("model takes entry %0d for row 0x%0h", entry, row));
+      load_model_repair(m);
+      tb_check(repair[m] == found, $sformatf("model repair %p, outputs %p", repair[m], found));
+    end
+    drain_traffic(m);
+    check_row_reads(m, row);
+    rule_hold[m] = 1'b0;
     select_mem(m);
     polls = 0;
     do begin
