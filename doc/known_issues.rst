@@ -78,16 +78,7 @@ Weaknesses
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - State
-   * - ``sw_repair_rst_ctrl`` (both configurations, marked ``known``)
-     - With the testbench's random draws of this tree, round 2 cuts a software repair with
-       ``rst_ni`` 60 cycles after the request and the row (0x3D) is written. A later read of
-       0xF5 in the one-memory build returns 0xAF428FD5 where the model expects 0 (cycle 856).
-       The same seed passes with other draws. The cause is not yet found.
+No test of the list is marked ``known`` at present.
 
 Mutants not yet caught
 ----------------------
