@@ -9,7 +9,6 @@ longint macro_count;
 longint macro_last_access;
 
 task automatic count_macro_accesses(int m);
-  /*verilator no_inline_task*/
   macro_count = 0;
   macro_last_access = -1;
   macro_count_on = 1'b1;

@@ -48,7 +48,6 @@ task automatic infield_watch(int m);
 endtask
 
 task automatic watch_members(int mask);
-  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++) begin
     automatic int k = m;
     if (!((mask >> m) & 1)) continue;
@@ -245,7 +244,6 @@ endtask
 
 // sa0 at word 0x123 bit 7 of memory 0, a word the traffic leaves alone
 task automatic test_infield_fault();
-  /*verilator no_inline_task*/
   int fault_addr;
   fault_addr = 'h123;
   bring_up();

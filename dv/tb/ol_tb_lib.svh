@@ -473,7 +473,6 @@ endtask
 
 // A collar reset alone: functional data is void afterwards and every collar returns to service
 task automatic pulse_mem_rst(int low_cycles);
-  /*verilator no_inline_task*/
   wait_check_enable(1'b0);
   assert_at_random_phase(mem_rst_n);
   fork
@@ -530,7 +529,6 @@ endtask
 
 // order: 0 rst_ni first, 1 mem_rst_ni first, 2 both in one cycle
 task automatic power_up(int order = -1);
-  /*verilator no_inline_task*/
   if (order < 0) order = $urandom_range(2);
   wait_check_enable(1'b0);
   if (rst_n || mem_rst_n) begin
@@ -600,7 +598,6 @@ endfunction
 
 // Setup shared by every test
 task automatic tb_setup();
-  /*verilator no_inline_task*/
   tck_period = TCK_PERIOD_MIN + $urandom_range(1, 400) * 1ps;
   tck_phase = $urandom_range(0, 62_000) * 1ps;
   tck_running = 1'b1;

@@ -137,7 +137,6 @@ endtask
 
 // The macro contents are the preload, which the model holds as well
 task automatic start_model_watch(int m);
-  /*verilator no_inline_task*/
   known_bits[m] = new[mem_words(m)];
   no_write[m] = new[mem_words(m)];
   moving[m] = new[mem_words(m)];
@@ -175,7 +174,6 @@ task automatic rule_traffic(int m, real load);
 endtask
 
 task automatic start_rule_traffic(int m, real load);
-  /*verilator no_inline_task*/
   automatic int k = m;
   set_traffic(m, 0.0);
   fork
@@ -793,7 +791,6 @@ task automatic measure_update(int m, output longint span, input int entry = 0);
 endtask
 
 task automatic test_infield_abort_during_repair();
-  /*verilator no_inline_task*/
   int m;
   longint ops_done;
   longint rose;
@@ -919,7 +916,6 @@ endtask
 
 // rst_ni for one cycle at each offset from the first save read, under writes to the window
 task automatic test_infield_rst_during_save();
-  /*verilator no_inline_task*/
   int m;
   m = mid_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
@@ -1088,7 +1084,6 @@ task automatic follow_window(int m);
 endtask
 
 task automatic test_infield_restore_collision();
-  /*verilator no_inline_task*/
   int m;
   m = small_mem();
   soft_bring_up(m, "", 1'b0, 0.0);

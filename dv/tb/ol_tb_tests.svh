@@ -1035,7 +1035,6 @@ endtask
 // trst_ni at each TCK offset after the Update-DR of a write. The offset counts from the falling
 // edge of TCK in Update-DR, where the TAP updates the access word.
 task automatic test_jtag_trst_offsets();
-  /*verilator no_inline_task*/
   int m;
   bit [63:0] captured;
   m = small_mem();
@@ -1109,7 +1108,6 @@ endtask
 // APB and TAP accesses meeting in the register file. APB writes go back to back, so the TAP
 // access meets an APB access cycle or its setup cycle, depending on where TCK falls.
 task automatic test_apb_tap_same_cycle();
-  /*verilator no_inline_task*/
   bit [31:0] data;
   bit [31:0] first;
   jtag_result_t result;
@@ -1423,7 +1421,6 @@ endtask
 
 // Accesses right after a reset
 task automatic first_cycle_accesses(int m, int apb_wait, string what);
-  /*verilator no_inline_task*/
   bit [31:0] value;
   bit err;
   longint unsigned rdata;
@@ -1452,7 +1449,6 @@ task automatic first_cycle_accesses(int m, int apb_wait, string what);
 endtask
 
 task automatic test_rst_first_cycle();
-  /*verilator no_inline_task*/
   int m;
   bit [63:0] captured;
   m = small_mem();
@@ -1622,7 +1618,6 @@ task automatic test_sw_repair_offline();
 endtask
 
 task automatic test_sw_repair_mid_run();
-  /*verilator no_inline_task*/
   int row;
   longint rose;
   bring_up();
@@ -1854,7 +1849,6 @@ endfunction
 
 task automatic bira_run(output tb_repair_t found, output bit [31:0] mem_status,
                         output bit [31:0] irq_status);
-  /*verilator no_inline_task*/
   bit [31:0] word0;
   bit [31:0] word1;
   int enabled[$];
