@@ -126,12 +126,14 @@ $(ELAB_RUNS): elab-%:
 	$(SYNTH_LINT) -G NUM_MEMS=$*
 
 # coverage
-# One Verilator build per configuration serves every test of the list. Verilator and the C++
-# compiler both run without optimisation, because the top-level testbench becomes one very large
-# function and the optimised passes took several times longer on it.
+# One Verilator build per configuration serves every test of the list. The testbench keeps its
+# tasks out of line with no_inline_task, which Verilator reports as IMPURE because they use
+# module variables, so that warning is off. Verilator and the C++ compiler run without
+# optimisation, and the C++ is split into small files that compile in parallel.
 COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -O0 \
-  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000 \
+  -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
 coverage:
 	@mkdir -p $(BUILD)/coverage

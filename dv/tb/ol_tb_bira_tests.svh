@@ -166,7 +166,6 @@ function automatic void short_march_words(ref int words[$]);
 endfunction
 
 task automatic test_bira_runs_random();
-  /*verilator no_inline_task*/
   int m;
   int maps;
   int words[$];

@@ -7,15 +7,19 @@ localparam bit [31:0] MEMST_BIRA_BITS = MEMST_BIRA_DONE | MEMST_BIRA_REPAIRABLE 
 bit macro_count_on;
 longint macro_count;
 longint macro_last_access;
+int macro_count_mem;
 
+// The counted memory is a module variable, because Verilator evaluates the event control of the
+// forked loop before the fork has copied a task argument, and stops on a null pointer.
 task automatic count_macro_accesses(int m);
   macro_count = 0;
   macro_last_access = -1;
+  macro_count_mem = m;
   macro_count_on = 1'b1;
   fork
     while (macro_count_on) begin
-      @(func_vifs[m].mon);
-      if (func_vifs[m].mon.men === 1'b1) begin
+      @(func_vifs[macro_count_mem].mon);
+      if (func_vifs[macro_count_mem].mon.men === 1'b1) begin
         macro_count++;
         macro_last_access = cycle_now();
       end
@@ -39,7 +43,6 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // BIRA bits of MEM_STATUS
 task automatic test_bira_status_clear();
-  /*verilator no_inline_task*/
   int n;
   n = mem_words(0);
   bring_up();
@@ -83,7 +86,6 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Power commit inside the last element
 task automatic test_commit_last_element();
-  /*verilator no_inline_task*/
   int n;
   int budget;
   bit [31:0] status;
@@ -183,7 +185,6 @@ task automatic check_misr_exp_strobes(int m, string name);
 endtask
 
 task automatic test_misr_exp_strobes();
-  /*verilator no_inline_task*/
   int m;
   m = $urandom_range(NUM_MEMS - 1);
   bring_up();
@@ -199,7 +200,6 @@ function automatic bit is_extra_test(string name);
 endfunction
 
 task automatic run_extra_test(string name);
-  /*verilator no_inline_task*/
   case (name)
     "bira_status_clear": test_bira_status_clear();
     "commit_last_element": test_commit_last_element();

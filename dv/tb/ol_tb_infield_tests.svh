@@ -213,7 +213,6 @@ endtask
 // Tests
 
 task automatic test_infield_cm_time();
-  /*verilator no_inline_task*/
   longint expected_ops;
   bring_up();
   watch_members(1);
@@ -271,7 +270,6 @@ task automatic test_infield_fault();
 endtask
 
 task automatic test_infield_abort();
-  /*verilator no_inline_task*/
   int m;
   longint abort_cycle;
   bit [31:0] status;
@@ -312,7 +310,6 @@ task automatic test_infield_abort();
 endtask
 
 task automatic test_infield_rst_ctrl();
-  /*verilator no_inline_task*/
   int m;
   longint fall_cycle;
   int restores;
@@ -361,7 +358,6 @@ task automatic test_infield_rst_ctrl();
 endtask
 
 task automatic test_infield_memrst();
-  /*verilator no_inline_task*/
   int m;
   longint unsigned data[8];
   int addrs[8];
@@ -419,7 +415,6 @@ endtask
 
 // Memory 5 is heavier than the budget, the other members fit one at a time
 task automatic test_infield_group_budget();
-  /*verilator no_inline_task*/
   int members[5] = '{1, 5, 7, 11, 14};
   int weights[5] = '{3, 9, 6, 2, 4};
   int member_mask;
@@ -483,7 +478,6 @@ task automatic test_infield_group_budget();
 endtask
 
 task automatic run_infield_test(string name);
-  /*verilator no_inline_task*/
   case (name)
     "infield_cm_time": test_infield_cm_time();
     "infield_fault": test_infield_fault();

@@ -646,7 +646,6 @@ endtask
 
 // Power-up with empty fuse records, interrupts on and the ID checked
 task automatic bring_up();
-  /*verilator no_inline_task*/
   power_up();
   finish_bring_up();
 endtask

@@ -351,7 +351,6 @@ endfunction
 
 // Common start: memory m alone in the in-field group under traffic, checked by the model
 task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5, int also = -1);
-  /*verilator no_inline_task*/
   bring_up();
   if (faults != "") load_faults(case_path(faults));
   start_model_watch(m);
@@ -393,7 +392,6 @@ endtask
 // Tests
 
 task automatic test_infield_soft_repair();
-  /*verilator no_inline_task*/
   soft_bring_up(0, "soft_two_rows", 1'b1);
   run_soft(0);
   tb_check(expect_verdict[0] == VERDICT_FAIL && expect_soft[0] == MEMST_SOFT_REPAIRED &&
@@ -416,7 +414,6 @@ task automatic test_infield_soft_repair();
 endtask
 
 task automatic test_infield_soft_repair_exhausted();
-  /*verilator no_inline_task*/
   set_fuse_record(0, '{row0_en: 1'b1, row0: 12'h010, row1_en: 1'b1, row1: 12'h020, io_en: 1'b0,
                        io: 0});
   soft_bring_up(0, "sa1", 1'b1);
@@ -430,7 +427,6 @@ task automatic test_infield_soft_repair_exhausted();
 endtask
 
 task automatic test_infield_soft_repair_spare_fail();
-  /*verilator no_inline_task*/
   soft_bring_up(0, "soft_spare_fail", 1'b1);
   run_soft(0);
   tb_check(expect_soft[0] == (MEMST_SOFT_REPAIRED | MEMST_SOFT_EXHAUSTED) &&
@@ -444,7 +440,6 @@ endtask
 
 // A fuse repair in entry 0 onto a defective spare row: the fail in the spare takes no spare
 task automatic test_infield_soft_repair_in_spare();
-  /*verilator no_inline_task*/
   set_fuse_record(0, '{row0_en: 1'b1, row0: 12'h010, row1_en: 1'b0, row1: 0, io_en: 1'b0,
                        io: 0});
   soft_bring_up(0, "spare_row", 1'b1);
@@ -459,7 +454,6 @@ endtask
 
 // A fuse repair in entry 0, then rst_ni alone: the soft repair must take entry 1
 task automatic test_infield_soft_repair_after_rst();
-  /*verilator no_inline_task*/
   tb_repair_t fuse;
   fuse = '{row0_en: 1'b1, row0: 12'h123, row1_en: 1'b0, row1: 0, io_en: 1'b0, io: 0};
   set_fuse_record(0, fuse);
@@ -494,7 +488,6 @@ task automatic test_infield_soft_repair_after_rst();
 endtask
 
 task automatic test_infield_window_edge_soft_repair();
-  /*verilator no_inline_task*/
   soft_bring_up(0, "window_edge", 1'b1);
   run_soft(0);
   tb_check(expect_result[0].ff_element == 5 && expect_result[0].ff_addr == 12'h403 &&
@@ -507,7 +500,6 @@ endtask
 
 // ALG.select = 3 runs the retention program in each window without its pauses
 task automatic test_infield_retention_select();
-  /*verilator no_inline_task*/
   soft_bring_up(0, "retention", 1'b1);
   load_faults(case_path("sa1"));
   mark_fault_words(0);
@@ -530,7 +522,6 @@ task automatic test_infield_retention_select();
 endtask
 
 task automatic test_infield_cm_time_soft(bit with_fault);
-  /*verilator no_inline_task*/
   soft_bring_up(0, with_fault ? "sa1" : "", 1'b1);
   traffic[0].max_wait = 0;
   run_soft(0);
@@ -623,7 +614,6 @@ function automatic int restores_in_row(int m, int row, int from);
 endfunction
 
 task automatic test_sw_repair_in_service();
-  /*verilator no_inline_task*/
   int m;
   int other;
   int row;
@@ -701,7 +691,6 @@ endtask
 
 // A free-row repair of a row that the live window holds: no repair window, no rerun
 task automatic test_sw_repair_live_window();
-  /*verilator no_inline_task*/
   int m;
   int row;
   int entry;
@@ -763,7 +752,6 @@ endtask
 // Cycles from the first window's last operation to the soft update on the repair outputs, on
 // an undisturbed run. The collars then go back to the fuse image through mem_rst_ni.
 task automatic measure_update(int m, output longint span, input int entry = 0);
-  /*verilator no_inline_task*/
   longint ops_done;
   longint rose;
   drain_traffic(m);
@@ -852,7 +840,6 @@ endtask
 
 // mem_rst_ni during the repair drops the update and the boot load restores the fuse image
 task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds, int entry = 0);
-  /*verilator no_inline_task*/
   longint ops_done;
   longint span;
   measure_update(m, span, entry);
@@ -891,14 +878,12 @@ task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds, int entry 
 endtask
 
 task automatic test_infield_mem_rst_during_repair();
-  /*verilator no_inline_task*/
   soft_bring_up(0, "soft_first_window", 1'b1);
   soft_reset_rounds(0, '{default: 0}, 4);
   finish_soft_test(0);
 endtask
 
 task automatic test_boot_during_soft_repair();
-  /*verilator no_inline_task*/
   tb_repair_t fuse;
   fuse = '{row0_en: 1'b0, row0: 0, row1_en: 1'b1, row1: 12'h2A0, io_en: 1'b1, io: 7};
   set_fuse_record(0, fuse);
@@ -967,7 +952,6 @@ task automatic test_infield_rst_during_save();
 endtask
 
 task automatic test_infield_mem_rst_mid_window();
-  /*verilator no_inline_task*/
   int m;
   m = 0;
   soft_bring_up(m, "", 1'b0);
@@ -1010,7 +994,6 @@ endtask
 
 // A request in every cycle, then an abort, and separately rst_ni
 task automatic test_infield_busy_abort();
-  /*verilator no_inline_task*/
   int m;
   m = mid_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
@@ -1126,7 +1109,6 @@ function automatic void check_window_order(int m, string what);
 endfunction
 
 task automatic test_infield_rowfast_commit();
-  /*verilator no_inline_task*/
   int m;
   bit [31:0] status;
   m = 0;
@@ -1162,7 +1144,6 @@ endtask
 
 // Fail logging fills the FIFO in the window at 0x010, nobody pops, and the abort closes it
 task automatic test_infield_abort_fifo_full();
-  /*verilator no_inline_task*/
   int m;
   bit [31:0] status;
   longint abort_cycle;
@@ -1247,7 +1228,6 @@ endtask
 
 // A free-row request for a row that the live window holds, then an abort in the next window
 task automatic test_infield_sw_repair_staying_row();
-  /*verilator no_inline_task*/
   int m;
   int row;
   int entry;
@@ -1298,7 +1278,6 @@ endtask
 
 // A request for a row of the window that has just slid past it runs as a row outside the window
 task automatic test_infield_sw_repair_after_boundary();
-  /*verilator no_inline_task*/
   int m;
   int row;
   int entry;
@@ -1335,7 +1314,6 @@ endtask
 
 // Rows at or above the memory's row count are refused in and out of service
 task automatic test_sw_repair_row_range();
-  /*verilator no_inline_task*/
   int m;
   int rows;
   int beyond[2];
@@ -1379,7 +1357,6 @@ endtask
 
 // A memory heavier than the budget gets no repair window
 task automatic test_sw_repair_over_budget();
-  /*verilator no_inline_task*/
   int m;
   int entry;
   int ops_before;
@@ -1411,7 +1388,6 @@ endtask
 
 // RELEASE of a memory whose software repair is busy is refused
 task automatic test_sw_repair_release_busy();
-  /*verilator no_inline_task*/
   int m;
   int addr;
   bit err;
@@ -1450,7 +1426,6 @@ endtask
 
 // The walk passes over a dirty member and leaves its verdict at none
 task automatic test_infield_dirty_member();
-  /*verilator no_inline_task*/
   int m;
   int other;
   longint accesses;
@@ -1491,7 +1466,6 @@ endtask
 
 // A commit of the algorithm group waits for the window's repair and rerun
 task automatic test_infield_rerun_ucode_write();
-  /*verilator no_inline_task*/
   int m;
   int words[$];
   m = 0;
@@ -1526,7 +1500,6 @@ endtask
 
 // A window keeps the SOFT_REPAIR value of its open, whatever a commit says during it
 task automatic test_infield_soft_repair_commit();
-  /*verilator no_inline_task*/
   int m;
   m = 0;
   soft_bring_up(m, "soft_first_window", 1'b1);
@@ -1550,7 +1523,6 @@ endtask
 // rst_ni at points of a repair window: the request ends without an outcome, the update is whole
 // or absent, and the image shows which after its refresh
 task automatic test_sw_repair_rst_ctrl();
-  /*verilator no_inline_task*/
   int m;
   int step;
   m = small_mem();
@@ -1626,7 +1598,6 @@ endtask
 
 // mem_rst_ni during a soft repair into entry 1, with entry 0 loaded from the fuses
 task automatic test_infield_memrst_row_repair();
-  /*verilator no_inline_task*/
   tb_repair_t fuse;
   fuse = '{row0_en: 1'b1, row0: 12'h1C4, row1_en: 1'b0, row1: 0, io_en: 1'b0, io: 0};
   set_fuse_record(0, fuse);
@@ -1639,7 +1610,6 @@ endtask
 // One stuck cell in every fourth row, as many as a fault list takes: both spares go in the first
 // rows and every later failing window finds no free entry
 task automatic test_infield_soft_repair_column_time();
-  /*verilator no_inline_task*/
   string scratch;
   string path;
   int file;
@@ -1693,7 +1663,6 @@ function automatic bit is_repair_test(string name);
 endfunction
 
 task automatic run_repair_test(string name);
-  /*verilator no_inline_task*/
   case (name)
     "infield_soft_repair": test_infield_soft_repair();
     "infield_soft_repair_exhausted": test_infield_soft_repair_exhausted();

@@ -377,7 +377,6 @@ endfunction
 
 // The collars reload the fuse repair, so the model and mirror go back to it
 task automatic soak_mem_rst();
-  /*verilator no_inline_task*/
   pulse_mem_rst($urandom_range(1, 20));
   wait_all_ready(mem_rst_release_cycle);
   for (int m = 0; m < NUM_MEMS; m++) begin
@@ -427,7 +426,6 @@ task automatic soak_power_commit(int group, int members);
 endtask
 
 task automatic soak_offline(int cut);
-  /*verilator no_inline_task*/
   int group;
   int members;
   int opts;
@@ -522,7 +520,6 @@ task automatic soak_offline(int cut);
 endtask
 
 task automatic soak_infield(int cut);
-  /*verilator no_inline_task*/
   int group;
   int members;
   int predicted[MAX_MEMS];
@@ -574,7 +571,6 @@ endtask
 // The test
 
 task automatic test_soak();
-  /*verilator no_inline_task*/
   int rounds;
 
   // the longest gap between a write and a read of one cell outside a retention pause stays below
@@ -648,7 +644,6 @@ endtask
 
 // A RAM program whose elements 1 and 3 read, then the retention pass, on memory 0
 task automatic test_retention_fail_marks();
-  /*verilator no_inline_task*/
   int elements[$];
   bit [31:0] info;
   check_retention_marks = 1'b1;
@@ -719,7 +714,6 @@ endtask
 // resynchronization and the specification bounds that only by the start of the next run, so the
 // image after the reset is read once the run is active.
 task automatic test_repair_image_after_rst();
-  /*verilator no_inline_task*/
   int m;
   int elements[$];
   for (int k = 0; k < NUM_MEMS; k++)
@@ -764,7 +758,6 @@ endtask
 // the repair bypass returns the array bit. The BIRA run clears the unneeded repair, so each round
 // reloads it with mem_rst_ni.
 task automatic test_bira_claim_reads();
-  /*verilator no_inline_task*/
   int m;
   tb_repair_t rep;
   m = small_mem();
@@ -801,7 +794,6 @@ task automatic test_bira_claim_reads();
 endtask
 
 task automatic run_soak_test(string name);
-  /*verilator no_inline_task*/
   case (name)
     "soak": test_soak();
     "retention_fail_marks": test_retention_fail_marks();

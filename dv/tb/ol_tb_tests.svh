@@ -161,7 +161,6 @@ endfunction
 //-------------------------------------------------------------------------------------------------
 // March C- on memory 0
 task automatic test_march_cm_basic();
-  /*verilator no_inline_task*/
   longint release_cycle;
   bring_up();
   isolate(0);
@@ -180,7 +179,6 @@ task automatic test_march_cm_basic();
 endtask
 
 task automatic test_march_cm_each_geometry();
-  /*verilator no_inline_task*/
   bring_up();
   for (int m = 0; m < NUM_MEMS; m++) begin
     isolate(m);
@@ -197,7 +195,6 @@ endtask
 
 // One fault list on memory 0
 task automatic test_fault(string kind);
-  /*verilator no_inline_task*/
   bring_up();
   load_faults(case_path(kind));
   isolate(0);
@@ -213,7 +210,6 @@ task automatic test_fault(string kind);
 endtask
 
 task automatic test_fault_multi();
-  /*verilator no_inline_task*/
   int members[$];
   bring_up();
   load_faults(case_path("mixed"));
@@ -231,7 +227,6 @@ endtask
 
 // Write disturb and read-write-read
 task automatic test_ucode_rwr_wdf();
-  /*verilator no_inline_task*/
   bring_up();
   load_faults(case_path("cfwd_w1"));
   isolate(0);
@@ -255,7 +250,6 @@ endtask
 
 // Either-order directions
 task automatic test_either_order();
-  /*verilator no_inline_task*/
   int m;
   int n;
   int low;
@@ -298,7 +292,6 @@ endtask
 
 // Column-fast and row-fast order
 task automatic test_addr_modes();
-  /*verilator no_inline_task*/
   int m;
   int row;
   int col;
@@ -350,7 +343,6 @@ endtask
 
 // Data backgrounds
 task automatic test_backgrounds();
-  /*verilator no_inline_task*/
   int m;
   m = small_mem();
   bring_up();
@@ -396,7 +388,6 @@ endtask
 
 // Mixed batch time
 task automatic test_mixed_batch_time();
-  /*verilator no_inline_task*/
   int members[$];
   longint bound;
   if (NUM_MEMS < 16) begin
@@ -420,7 +411,6 @@ endtask
 
 // Power budget and batches
 task automatic test_budget_skip();
-  /*verilator no_inline_task*/
   int members[$];
   int skipped;
   int budget;
@@ -491,7 +481,6 @@ endtask
 
 // Abort mid-element
 task automatic test_abort_mid_element();
-  /*verilator no_inline_task*/
   int m;
   longint abort_cycle;
   bit [31:0] refused;
@@ -537,7 +526,6 @@ endtask
 
 // Microcode reload during a run
 task automatic test_ucode_reload_mid_element();
-  /*verilator no_inline_task*/
   int m;
   int first[$];
   int second[$];
@@ -619,7 +607,6 @@ task automatic fifo_full_run(int m, int words[$], int expected_entries);
 endtask
 
 task automatic test_fifo_full_last_address();
-  /*verilator no_inline_task*/
   int m;
   m = (NUM_MEMS > 1) ? 7 : 0;
   bring_up();
@@ -637,7 +624,6 @@ endtask
 
 // Signature on preloaded contents
 task automatic test_misr_preloaded();
-  /*verilator no_inline_task*/
   int members[$];
   int background;
   members = (NUM_MEMS > 1) ? '{1, 12} : '{0};
@@ -699,7 +685,6 @@ endfunction
 
 // Commits during a run
 task automatic test_commit_random();
-  /*verilator no_inline_task*/
   int members[$];
   int last;
   int n;
@@ -794,7 +779,6 @@ endtask
 
 // Pending group refusals
 task automatic test_commit_pending_refusal();
-  /*verilator no_inline_task*/
   int m;
   int n;
   bit [31:0] status;
@@ -926,7 +910,6 @@ task automatic jtag_identify();
 endtask
 
 task automatic test_jtag_access_16mhz();
-  /*verilator no_inline_task*/
   bit [31:0] data;
   bit [31:0] apb_data;
   jtag_result_t result;
@@ -973,7 +956,6 @@ endtask
 
 // One pop per TAP read
 task automatic test_jtag_fifo_poll_once();
-  /*verilator no_inline_task*/
   int m;
   int fails;
   int n;
@@ -1168,7 +1150,6 @@ endtask
 
 // PSLVERR cases
 task automatic test_apb_errors();
-  /*verilator no_inline_task*/
   int unsigned unlisted[$];
   string read_only[$];
   bit [31:0] data;
@@ -1260,7 +1241,6 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Claim under full load
 task automatic test_claim_under_traffic();
-  /*verilator no_inline_task*/
   int m;
   longint first_test;
   longint last_before;
@@ -1325,7 +1305,6 @@ task automatic pulse_rst(int low_cycles);
 endtask
 
 task automatic test_rst_mid_batch();
-  /*verilator no_inline_task*/
   int members[$];
   int others;
   members = (NUM_MEMS > 1) ? '{3, 8} : '{0};
@@ -1369,7 +1348,6 @@ task automatic test_rst_mid_batch();
 endtask
 
 task automatic test_memrst_alone_traffic();
-  /*verilator no_inline_task*/
   int m;
   longint release_cycle;
   m = (NUM_MEMS > 1) ? 5 : 0;
@@ -1514,7 +1492,6 @@ endtask
 // Modes and repair
 
 task automatic test_dirty_after_run();
-  /*verilator no_inline_task*/
   int m;
   int addr;
   longint unsigned data;
@@ -1573,7 +1550,6 @@ function automatic void short_march(ref int words[$]);
 endfunction
 
 task automatic test_sw_repair_offline();
-  /*verilator no_inline_task*/
   int words[$];
   int row;
   int io;
@@ -1675,7 +1651,6 @@ task automatic refused_repair(int m, int target, bit enable, int value);
 endtask
 
 task automatic test_sw_repair_in_service_refused();
-  /*verilator no_inline_task*/
   int m;
   tb_repair_t rep;
   bit [31:0] w0;
@@ -1726,7 +1701,6 @@ task automatic check_boot_state();
 endtask
 
 task automatic test_boot_fuse_load();
-  /*verilator no_inline_task*/
   int bad;
   int words[$];
   longint release_cycle;
@@ -1767,7 +1741,6 @@ endtask
 
 // Resets during the boot load
 task automatic test_boot_rst_during_load();
-  /*verilator no_inline_task*/
   for (int m = 0; m < NUM_MEMS; m++)
     set_fuse_record(m, random_repair(m, $urandom_range(1), $urandom_range(1)));
   power_up(0);
@@ -1882,7 +1855,6 @@ task automatic bira_run(output tb_repair_t found, output bit [31:0] mem_status,
 endtask
 
 task automatic test_bira_existing_repair();
-  /*verilator no_inline_task*/
   tb_repair_t old_rep;
   tb_repair_t found;
   bit [31:0] mem_status;
@@ -1933,7 +1905,6 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Retention pass
 task automatic test_retention_drf();
-  /*verilator no_inline_task*/
   int hold;
   hold = 40_000;
   bring_up();
@@ -1964,7 +1935,6 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Offline March C- target
 task automatic test_offline_cm_time();
-  /*verilator no_inline_task*/
   longint bound;
   bring_up();
   isolate(0);
@@ -1980,7 +1950,6 @@ endtask
 
 //-------------------------------------------------------------------------------------------------
 task automatic run_test(string name);
-  /*verilator no_inline_task*/
   watchdog_limit = 2_000_000;
   case (name)
     "march_cm_basic": test_march_cm_basic();
