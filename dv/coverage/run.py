@@ -99,9 +99,13 @@ def simulate(run, args):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     log_path = os.path.join(work, "run.log")
-    # The seed also fills every register and memory at time zero.
+    # The seed also fills every register and memory of a unit testbench at time zero. The
+    # top-level testbench starts from zeros, because its rst_ni is low from time zero without a
+    # falling edge, so a random reset synchronizer could leave reset at the first clock edge
+    # and fire the assertions on random state.
+    start = "0" if run["config"].isdigit() else "2"
     command = [os.path.abspath(os.path.join(args.out, f"c{run['config']}", "sim")),
-               f"+test={run['test']}", f"+seed={run['seed']}", "+verilator+rand+reset+2",
+               f"+test={run['test']}", f"+seed={run['seed']}", f"+verilator+rand+reset+{start}",
                f"+verilator+seed+{run['seed']}"]
     problem, seconds = execute(command, log_path, work, args.timeout)
     if problem is None:
