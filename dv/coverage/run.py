@@ -106,8 +106,10 @@ def simulate(run, args):
     start = "0" if run["config"].isdigit() else "2"
     command = [os.path.abspath(os.path.join(args.out, f"c{run['config']}", "sim")),
                f"+test={run['test']}", f"+seed={run['seed']}", f"+verilator+rand+reset+{start}",
-               f"+verilator+seed+{run['seed']}"]
-    problem, seconds = execute(command, log_path, work, args.timeout)
+               f"+verilator+seed+{run['seed']}",
+               f"+verilator+coverage+file+{os.path.abspath(os.path.join(work, 'coverage.dat'))}"]
+    # Tests open fault lists by paths from the top of the tree, so they run there.
+    problem, seconds = execute(command, log_path, None, args.timeout)
     if problem is None:
         with open(log_path, errors="replace") as log:
             lines = log.read().splitlines()[1:]
