@@ -13,14 +13,18 @@ Features not yet built
    * - Item
      - Reason and state
    * - Coverage figures
-     - ``make coverage`` has not completed on this tree, so the 90% line and branch figures of
-       ``rtl/`` and the hit or missed state of the top-level cover points are not measured.
-       Verilator inlines every task of the top-level testbench into one function, now a C++
-       file of 139 MB, whose compile did not finish on a machine shared with other jobs. Keeping
-       the busiest tasks out of line with ``no_inline_task`` comments in the testbench is the
-       next step. Until then ``make coverage``, and with it ``make ci``, can run past CI's time
-       limit. The chain bench is left out of the coverage runs, because Verilator's C++ for it
-       does not compile.
+     - The top-level coverage build now compiles in two to four minutes, but ``make coverage``
+       fails, because some top-level runs fail in the Verilator build on checks that pass in
+       the simulator at the same seed. ``boot_fuse_load`` and ``rst_mid_batch`` stop on "no
+       functional read was checked" and ``march_cm_basic`` on "no refused read on the dirty
+       memory", so the functional traffic of the testbench does not behave as in the
+       simulator. The cause is not found. Two candidates are the ``-Wno-IMPURE`` ordering of
+       out-of-line testbench tasks and the testbench's traffic classes in Verilator. A failed
+       run writes no coverage data, so the figures in ``doc/verification.rst`` are partial, and
+       the 90% line and branch figures of ``rtl/`` are not met or not measured as listed there.
+       The run set is sixteen of the 94 top-level tests, because a top-level test runs about ten
+       times slower in the coverage build than in the simulator. The chain bench is left out
+       of the coverage runs, because Verilator's C++ for it does not compile.
 
 Weaknesses
 ----------

@@ -1067,14 +1067,25 @@ Coverage
 ``make coverage`` measures line and branch coverage of ``rtl/`` and reports every cover point.
 The simulator counts no line or branch coverage, so the target builds the testbenches with
 Verilator instead. ``dv/coverage/run.py`` builds each testbench of ``dv/coverage/coverage.list``
-once: the top-level testbench at ``NUM_MEMS`` 16 and the three unit testbenches. Every run of the list then starts the build of its testbench with ``+test=``
-and ``+seed=``, and with ``+verilator+rand+reset+2`` so that registers and memories start from
-values drawn from the seed. A run passes as it does in the simulator, by its ``TEST PASSED``
-line and no error.
+once: the top-level testbench at ``NUM_MEMS`` 16 and the three unit testbenches. Every run of
+the list then starts the build of its testbench with ``+test=`` and ``+seed=``. A unit
+testbench also gets ``+verilator+rand+reset+2``, so that its registers and memories start from
+values drawn from the seed. The top-level testbench starts from zeros
+(``+verilator+rand+reset+0``). Its ``rst_ni`` is low from time zero, and Verilator sees no
+falling edge there, so a reset synchronizer that starts at one leaves reset at the first clock
+edge and the assertions fire on random state. Most top-level runs failed that way at the
+first edge with random values. The runs go in parallel, one per core. A run passes as it does in
+the simulator, by its ``TEST PASSED`` line and no error.
 
-The list holds every test of ``dv/tests/tests.list`` once, at ``NUM_MEMS`` 16 or on its own
-testbench, with the seed of its first line there. The one-memory build is left out. Its RTL is
-the same code at a smaller size, and a second top-level build would add its whole build time.
+The list holds every unit-testbench test and sixteen top-level tests at ``NUM_MEMS`` 16, each
+with the seed of its first line in ``dv/tests/tests.list``. The top-level tests were picked to
+reach every block of the design: the March engine and its faults, microcode, registers over APB
+and JTAG, resets, the fuse load, BIRA, in-field runs with soft repair, software repair and the
+soak test. A top-level test runs about ten times slower in the unoptimised coverage build than in
+the simulator (``commit_last_element`` took 187 s against 19 s), so the full list of 94
+top-level tests would take about forty minutes on eight cores. The one-memory build is left
+out. Its RTL is the same code at a smaller size, and a second top-level build would add its
+whole build time.
 The chain of four instances is left out too, because Verilator 5.052 writes a struct type of
 the macro model once per instance of the chain's node into one header, and the C++ compiler
 refuses the second definition.
@@ -1123,20 +1134,37 @@ and only the sizes compare well.
    * - ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1`` and ``-O1`` for Verilator
      - Tried only together with ``public`` above, so no result of its own.
    * - ``--x-assign unique --x-initial unique``
-     - Kept, so that ``+verilator+rand+reset+2`` draws the initial values from the seed as the
-       simulator's random start does. No effect on the build time was measured.
+     - Kept, so that ``+verilator+rand+reset+2`` draws the initial values of a unit testbench
+       from the seed. No effect on the build time was measured.
    * - One build per configuration shared by every test through ``+test=``
      - The testbench already chose its test at run time, so every run of a build reuses it.
    * - The unit testbenches with the same options
      - 186 s (``ol_march_tb``) to 401 s (``ol_bira_tb``) under the same load.
 
-``make coverage`` therefore builds with Verilator's ``-O0`` and ``-O0`` for every C++ file, and
-allows each build 3600 s. Verilator's own optimisation on the same build had used more than 6
-minutes of CPU without finishing, where ``-O0`` took about a minute and a half. With the tests
-added since, the file that holds the test function has grown to 139 MB, and its compile did not
-finish here. The ``--debug`` internal error seen before was not met,
-because the target does not use ``--debug``. Keeping the busiest testbench tasks out of line with
-Verilator's ``no_inline_task`` comment inside each task is the next step to try.
+   * - ``/*verilator no_inline_task*/`` in every task and function of ``tb`` and the
+       functions of ``ol_tb_pkg``, with ``-Wno-IMPURE``
+     - Verilator refuses the comment in a task that uses module variables (``IMPURE``) unless
+       that warning is turned off. With it off, the largest C++ file is 3 MB and the build
+       compiled. Tasks that fork, and every task that calls one, were left inline, so each test
+       task is still inlined into the test dispatch but the helpers it calls are not.
+   * - ``--output-split 20000 --output-split-cfuncs 2000``
+     - Kept together with the comment, so the C++ is spread over many files that compile in
+       parallel.
+
+``make coverage`` therefore builds with Verilator's ``-O0`` and ``-O0`` for every C++ file,
+keeps the testbench's helpers out of line and splits the C++. The top-level build took 109 s on
+eight cores at a load average near 40, and 207 s while the three unit builds ran beside it. The
+run time of the list, not the build, now sets the length of the target (see below).
+
+Two things in the testbench had to change for the Verilator build, without touching a check.
+Verilator 5.052 cannot format an unpacked struct with ``%p``, so repairs, fail-log entries and
+expected results are printed field by field through ``repair_text``, ``log_text`` and
+``result_text``. And the forked counting loop of ``count_macro_accesses`` waited on an event of
+``func_vifs[m]`` with ``m`` a task argument, which Verilator evaluated before the fork had copied
+it and stopped on a null pointer. The memory index is now a module variable. Note that
+``-Wno-IMPURE`` leaves Verilator free to order a module variable written by an out-of-line task
+differently from the simulator. Every run must still pass its own checks, so such a difference
+would show as a failed run and not as a wrong figure.
 
 Results
 ~~~~~~~
