@@ -20,8 +20,14 @@ Features not yet built
        memory", so the functional traffic of the testbench does not behave as in the
        simulator. The cause is not found. Two candidates are the ``-Wno-IMPURE`` ordering of
        out-of-line testbench tasks and the testbench's traffic classes in Verilator. A failed
-       run writes no coverage data, so the figures in ``doc/verification.rst`` are partial, and
-       the 90% line and branch figures of ``rtl/`` are not met or not measured as listed there.
+       run writes no coverage data, so the figures in ``doc/verification.rst`` are partial.
+       On the twenty runs that had passed when they were read, the coverage total is 84.0% of
+       lines and 76.7% of branches, under the 90% target. The files under 90% are
+       ``rtl/ol_online.sv``, ``rtl/ol_retain.sv`` and ``rtl/ol_repair.sv``, because no in-field,
+       retention or soft-repair test of the top level had passed yet, ``rtl/ol_sched.sv``,
+       ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_fit.sv``, ``rtl/ol_apb.sv``,
+       ``rtl/ol_apb_cfg.sv``, ``rtl/ol_tap.sv`` and ``rtl/ol_mbist.sv``, whose unreached branches
+       belong to the same runs and to the tests outside the set, and ``rtl/ol_pkg.sv``.
        The run set is sixteen of the 94 top-level tests, because a top-level test runs about ten
        times slower in the coverage build than in the simulator. The chain bench is left out
        of the coverage runs, because Verilator's C++ for it does not compile.

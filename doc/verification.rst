@@ -1169,11 +1169,17 @@ would show as a failed run and not as a wrong figure.
 Results
 ~~~~~~~
 
-The full target has not yet completed on this tree, so the 90% figures are not measured (see
-the known-issues list). ``dv/coverage/run.py`` with the options of ``make coverage``, run on
-the eight unit-testbench lines of the test list alone before the soft-repair changes, gave the
-figures below for the files those testbenches hold. They show that the flow works end to end
-and are not the target's figures.
+``make coverage`` has not yet passed on this tree (see the known-issues list). The figures below
+are partial. They were read from the runs of the ``make coverage`` list that had passed when the
+measurement was taken: the unit testbenches' ``march_cm_up``, ``ram_program``, ``abort``,
+``bira_overflow``, ``bira_row_bits``, ``bira_forced_io``, ``bira_fuse_must3``,
+``offline_regress``, ``window_walk``, ``window_rst_ctrl``, ``repair_window``,
+``repair_window_256x8`` and ``soft_walk_8192x64``, and the top-level ``apb_errors``,
+``bira_status_clear``, ``commit_last_element``, ``jtag_access_16mhz``, ``misr_exp_strobes``,
+``sw_repair_mid_run`` and ``ucode_rwr_wdf``. No in-field, soft-repair, retention or soak test
+of the top level is among them, which is why ``ol_online``, ``ol_retain`` and ``ol_repair`` are
+low. The merge is the one ``make coverage`` makes, with every instance folded together and no
+exclusion listed.
 
 .. list-table::
    :header-rows: 1
@@ -1181,26 +1187,83 @@ and are not the target's figures.
    * - File
      - Lines
      - Branches
+   * - ``rtl/ol_apb.sv``
+     - 144 of 154 (93.5%)
+     - 44 of 50 (88.0%)
+   * - ``rtl/ol_apb_cfg.sv``
+     - 18 of 21 (85.7%)
+     - 25 of 30 (83.3%)
+   * - ``rtl/ol_apb_view.sv``
+     - 19 of 19 (100.0%)
+     - 6 of 6 (100.0%)
    * - ``rtl/ol_bira.sv``
-     - 114 of 118 (96.6%)
-     - 42 of 42 (100%)
+     - 114 of 116 (98.3%)
+     - 42 of 42 (100.0%)
    * - ``rtl/ol_collar.sv``
-     - 138 of 140 (98.6%)
-     - 55 of 58 (94.8%)
+     - 141 of 141 (100.0%)
+     - 57 of 58 (98.3%)
    * - ``rtl/ol_collar_window.sv``
-     - 55 of 55 (100%)
-     - 32 of 32 (100%)
+     - 55 of 55 (100.0%)
+     - 32 of 32 (100.0%)
+   * - ``rtl/ol_diag.sv``
+     - 23 of 23 (100.0%)
+     - 9 of 10 (90.0%)
+   * - ``rtl/ol_fifo.sv``
+     - 13 of 13 (100.0%)
+     - 8 of 8 (100.0%)
    * - ``rtl/ol_march.sv``
      - 113 of 123 (91.9%)
-     - 52 of 58 (89.7%)
+     - 53 of 58 (91.4%)
+   * - ``rtl/ol_mbist.sv``
+     - 19 of 19 (100.0%)
+     - 8 of 10 (80.0%)
+   * - ``rtl/ol_online.sv``
+     - 77 of 172 (44.8%)
+     - 19 of 92 (20.7%)
    * - ``rtl/ol_pkg.sv``
-     - 27 of 30 (90.0%)
-     - 6 of 6 (100%)
+     - 30 of 37 (81.1%)
+     - 6 of 6 (100.0%)
+   * - ``rtl/ol_repair.sv``
+     - 138 of 190 (72.6%)
+     - 54 of 72 (75.0%)
+   * - ``rtl/ol_resp.sv``
+     - 17 of 17 (100.0%)
+     - 9 of 10 (90.0%)
+   * - ``rtl/ol_retain.sv``
+     - 12 of 23 (52.2%)
+     - 7 of 14 (50.0%)
+   * - ``rtl/ol_rst_ctrl.sv``
+     - 20 of 22 (90.9%)
+     - 10 of 10 (100.0%)
+   * - ``rtl/ol_rst_sync.sv``
+     - 4 of 4 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``rtl/ol_sched.sv``
+     - 140 of 172 (81.4%)
+     - 56 of 80 (70.0%)
+   * - ``rtl/ol_sched_collars.sv``
+     - 38 of 44 (86.4%)
+     - 10 of 10 (100.0%)
+   * - ``rtl/ol_sched_fit.sv``
+     - 17 of 17 (100.0%)
+     - 8 of 10 (80.0%)
+   * - ``rtl/ol_stage.sv``
+     - 10 of 10 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``rtl/ol_sync.sv``
+     - 4 of 4 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``rtl/ol_tap.sv``
+     - 78 of 85 (91.8%)
+     - 47 of 60 (78.3%)
+   * - Total
+     - 1244 of 1481 (84.0%)
+     - 520 of 678 (76.7%)
 
-That run hit 21 of its 27 cover points. ``c_must_over`` of ``ol_bira`` and ``c_boundary``,
-``c_fifo_stall`` and ``c_inject_held`` of ``ol_march`` were missed by the unit tests alone, as
-were ``c_restore_loaded`` and ``c_stall`` of the collar checker, which the checker no longer
-has.
+
+These runs hit 32 of the 75 cover points. Among the missed are every cover point of
+``ol_online``, those of ``ol_retain`` and ``ol_diag``, and ``c_boundary``, ``c_fifo_stall`` and
+``c_inject_held`` of ``ol_march``. The full list is at the end of ``build/coverage/report.txt``.
 
 Mutants
 -------
