@@ -898,6 +898,63 @@ module ol_bira_tb;
     run_directed(fails, "two_forced_io", 0);
   endtask
 
+  // Maps whose first fail takes table entry 0, so its row or bit decides the outcome in the
+  // ascending feed order. Row 2 gets a second bit and becomes a must-repair row, then bit 6
+  // fails in a third row after its first two rows filled entries 0 and 1.
+  task automatic test_entry_zero();
+    fail_map_t fails;
+    feed_t feed[$];
+    feed_t item;
+    tally_t tally;
+    int order[6];
+    fails.delete();
+    add_cell(fails, word_of(2, 0), 3);
+    add_cell(fails, word_of(2, 2), 7);
+    add_cell(fails, word_of(30, 1), 10);
+    add_cell(fails, word_of(31, 3), 10);
+    add_cell(fails, word_of(50, 0), 20);
+    run_directed(fails, "entry0_must_row", 0);
+
+    fails.delete();
+    add_cell(fails, word_of(1, 0), 6);
+    add_cell(fails, word_of(2, 1), 6);
+    add_cell(fails, word_of(3, 2), 6);
+    add_cell(fails, word_of(8, 0), 1);
+    add_cell(fails, word_of(9, 3), 2);
+    run_directed(fails, "entry0_third_row", 0);
+
+    // Six single-bit fails overflow the table when the three rows of bit 6 come last
+    add_cell(fails, word_of(10, 1), 3);
+    run_directed(fails, "entry0_third_row_plus_one", -1);
+
+    // Entry 0 and three more fill the table, then a second bit in row 4 frees entry 0 for the
+    // sixth fail. Only this feed order avoids the overflow, so the other orders leave it unchecked.
+    order = '{word_of(4, 0), word_of(11, 0), word_of(12, 0), word_of(13, 0), word_of(4, 3),
+              word_of(60, 2)};
+    fails.delete();
+    add_cell(fails, word_of(4, 0), 5);
+    add_cell(fails, word_of(11, 0), 12);
+    add_cell(fails, word_of(12, 0), 12);
+    add_cell(fails, word_of(13, 0), 17);
+    add_cell(fails, word_of(4, 3), 9);
+    add_cell(fails, word_of(60, 2), 17);
+    run_directed(fails, "entry0_freed_when_full", -1);
+
+    feed.delete();
+    foreach (order[index]) begin
+      item.word = order[index];
+      item.mask = fails[order[index]];
+      feed.push_back(item);
+    end
+    run_feed(feed);
+    tally = '{default: 0};
+    check_verdict(fails, 0, "entry0_freed_when_full in fill order", repairable[0], overflow[0],
+                  result[0], tally);
+    if (overflow[0] !== 1'b0) begin
+      fail("entry0_freed_when_full in fill order: table overflow");
+    end
+  endtask
+
   // Batches on the sixteen-memory build, every memory fed in parallel
   task automatic test_batch(input int unsigned rounds);
     fail_map_t fails[MAX_MEMS];
@@ -1028,6 +1085,7 @@ module ol_bira_tb;
       "bira_overflow": test_overflow();
       "bira_forced_io": test_forced_io();
       "bira_batch": test_batch(BATCH_ROUNDS);
+      "bira_entry_zero": test_entry_zero();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
