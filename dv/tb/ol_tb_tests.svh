@@ -1407,6 +1407,7 @@ task automatic test_rst_first_cycle();
   bit [63:0] captured;
   m = small_mem();
   bring_up();
+  reg_expect(ra("IRQ_STATUS"), 0, 32'hFFFF_FFFF, "IRQ_STATUS after power-up");
   traffic_except(1 << m, 0.3);
 
   // controller reset alone
@@ -1415,6 +1416,7 @@ task automatic test_rst_first_cycle();
   release_at_random_phase(rst_n);
   after_controller_reset();
   first_cycle_accesses(m, 4, "rst_ni");
+  reg_expect(ra("IRQ_STATUS"), 0, 32'hFFFF_FFFF, "IRQ_STATUS after rst_ni");
   reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
 
   // collar reset alone, the request waits for the repair reload
@@ -1457,6 +1459,7 @@ task automatic test_rst_first_cycle();
   traffic[m].wait_limit = 2048;
   traffic[m].check_wait = 1'b1;
   first_cycle_accesses(m, 4, "both resets");
+  reg_expect(ra("IRQ_STATUS"), 0, 32'hFFFF_FFFF, "IRQ_STATUS after both resets");
   traffic[m].wait_limit = 4;
   wait_all_ready(rst_release_cycle);
   wait_check_enable(1'b1);
