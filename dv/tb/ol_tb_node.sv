@@ -298,6 +298,7 @@ module ol_tb_node #(
   `include "ol_tb_extra_tests.svh"
   `include "ol_tb_repair_tests.svh"
   `include "ol_tb_bira_tests.svh"
+  `include "ol_tb_mutant_tests.svh"
 
   // Chain tests
   // The reference model keeps one state per instance. Every stretch of model calls starts with

@@ -1960,6 +1960,7 @@ task automatic run_test(string name);
     "bira_existing_repair": test_bira_existing_repair();
     "bira_runs_random": test_bira_runs_random();
     "offline_cm_time": test_offline_cm_time();
+    "repair_words_sw_repair": test_repair_words_sw_repair();
     default: begin
       if (is_repair_test(name)) run_repair_test(name);
       else if (name.len() > 6 && name.substr(0, 5) == "fault_")

@@ -307,6 +307,7 @@ module tb #(
   `include "ol_tb_extra_tests.svh"
   `include "ol_tb_repair_tests.svh"
   `include "ol_tb_bira_tests.svh"
+  `include "ol_tb_mutant_tests.svh"
 
   // Test selection
   initial begin
