@@ -70,11 +70,11 @@ Mutants not yet caught
    * - Row
      - State
    * - 39, the repair image held for every slot during a soft or row repair
-     - Survives every soft-repair and in-service repair test tried, and eqy finds it different
-       from the unit. A test that reads back the repair words of the other memories and fields
-       after a soft repair is needed. Until then ``make mutants`` fails.
-   * - 36, a loop bound of the BIRA slice checks
-     - Changes only code that feeds assertions, so its row names eqy, but the proof did not
-       finish here (see "Mutants" in the verification document). ``make mutants`` runs it again.
+     - Survives every soft-repair and software repair test tried, ``repair_words_sw_repair``
+       included, and eqy finds it different from the unit. The image already equals every
+       collar's register when such a repair starts, so we expect no top-level test to catch it
+       (see "Mutants" in the verification document). Rows 10 and 36 already use the two waivers,
+       so ``make mutants`` fails on this row.
    * - 34, the reset value of the in-field repair event
-     - Waived. No listed test reads ``IRQ_STATUS`` straight after ``rst_ni`` before clearing it.
+     - Killed by ``rst_first_cycle``, but ``make mutants`` does not run it, because ``ol_online``
+       is not in ``dv/mutants/units_enabled``.

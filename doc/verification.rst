@@ -1201,16 +1201,15 @@ column.
 
 A row whose test column says ``eqy`` is not simulated. The script reads the unit and its
 mutated copy as synthesis reads them, so the assertion code leaves both, and eqy must prove the
-two equivalent. Rows 36 and 37 change only code that feeds assertions (a loop bound of the BIRA
-slice checks and a term of a window assertion), so no test can catch them and they are proved
-this way instead.
+two equivalent. Row 37 changes only a term of a window assertion, so no test can catch it and it
+is proved this way instead.
 
 Results
 ~~~~~~~
 
 The rows below were judged by ``make mutants``, on the whole table before the soft-repair
 changes merged and on subsets of rows afterwards, with the test time-out raised to 1500 s on
-the loaded machine. Row 34 is waived with its reason in the table, as row 10 is.
+the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
 
 .. list-table::
    :header-rows: 1
@@ -1229,10 +1228,14 @@ the loaded machine. Row 34 is waived with its reason in the table, as row 10 is.
    * - Row 37
      - proved equivalent by eqy (102 partitions)
    * - Row 36
-     - not yet judged. eqy had proved 664 of about 4,000 partitions of ``ol_bira`` when it was
-       stopped, and a run with every partition merged into one did not finish in 900 s
+     - waived as equivalent. eqy had proved 664 of about 4,000 partitions of ``ol_bira`` when it
+       was stopped, and a run with every partition merged into one did not finish in 900 s. The
+       loop only feeds the slice invariants, and both of its results stay the same for every
+       table state (see below), so ``bira_entry_zero`` survives it as expected
    * - Row 34
-     - survived ``rst_first_cycle``, ``infield_soft_repair_after_rst``, ``rst_mid_batch``,
+     - killed by ``rst_first_cycle`` at both configurations, in a run with ``ol_online`` added to
+       a copy of the units list. It had survived ``rst_first_cycle`` before that test read
+       ``IRQ_STATUS``, and ``infield_soft_repair_after_rst``, ``rst_mid_batch``,
        ``infield_rst_ctrl`` and ``bira_status_clear``
    * - Row 39
      - survived ``infield_soft_repair``, ``sw_repair_in_service`` and
@@ -1240,8 +1243,23 @@ the loaded machine. Row 34 is waived with its reason in the table, as row 10 is.
        ``infield_soft_repair_exhausted``, ``infield_soft_repair_spare_fail``,
        ``infield_window_edge_soft_repair``, ``sw_repair_live_window``,
        ``infield_cm_time_soft_repair``, ``infield_soft_repair_after_rst`` and
-       ``infield_mem_rst_during_repair``. eqy found the unit and
-       the mutant different within 2 cycles from a free start, so the row needs a new test
+       ``infield_mem_rst_during_repair``, and then ``repair_words_sw_repair`` at both
+       configurations. eqy found the unit and the mutant different within 2 cycles from a free
+       start, where the chain can return any bits
+
+The two results of the row 36 loop are the same with the loop starting at 1. A pair of entries
+that share a row is still found, because entry 0 is still compared with every other entry while
+it is the outer index. A bit held by three entries still gives its lowest
+entry a count of two, because that entry's count only lacks entry 0 when entry 0 is not among
+the three.
+
+Row 39 holds the image of every slot during a soft or row repair, where the unit holds only the
+target's new fields. We expect no top-level test to see it. Each chain operation shifts every
+collar's register back into place, and the image already equals those registers when a soft or
+row repair starts: the scan after ``rst_ni`` refills it, and after ``mem_rst_ni`` the boot run
+writes every memory's image from its fuse record. The bits that the mutant keeps are therefore
+the bits the chain would have written. This argument rests on the image rules of the
+specification and on the operation order of ``ol_repair``, not on a proof.
 
 Test plan
 ---------
@@ -1492,7 +1510,8 @@ fixed.
    * - ``rst_first_cycle``
      - 1, 16
      - An APB access and a functional write and read in the first cycle after ``rst_ni``,
-       ``mem_rst_ni``, both, and a TAP access after ``trst_ni``.
+       ``mem_rst_ni``, both, and a TAP access after ``trst_ni``. ``IRQ_STATUS`` reads zero
+       after power-up, after ``rst_ni`` alone and after both resets, before anything clears it.
      - passing
    * - ``dirty_after_run``
      - 1, 16
@@ -1503,6 +1522,13 @@ fixed.
      - 1, 16
      - Row repair of the dirty memory hides ``sa1``, and a spare I/O onto the stuck spare cell
        of ``spare_io`` fails, as the model predicts. Repair outputs and ``REPAIR_W0``/``W1``.
+     - passing
+   * - ``repair_words_sw_repair``
+     - 1, 16
+     - Every memory boots with a random fuse repair. Six random entry writes and two clears on a
+       dirty memory, a free row taken in service (entry from the model) and a ``rst_ni`` pulse
+       are each followed by a check of the repair outputs and ``REPAIR_W0``/``W1`` of every
+       memory.
      - passing
    * - ``sw_repair_mid_run``
      - 1, 16
@@ -1858,6 +1884,12 @@ target alone would not have caught it.
      - passing
    * - ``bira_fuse_must3``
      - Three rows with two-bit words, as a fuse-repaired memory shows with its repair disabled.
+     - passing
+   * - ``bira_entry_zero``
+     - Maps whose first fail takes table entry 0: a second bit in that row makes it a
+       must-repair row, a third row on the bit of entries 0 and 1 forces the spare I/O (with and
+       without one row too many), and a second bit in the row of entry 0 frees it when the table
+       is full, so a sixth fail fits without an overflow in that feed order.
      - passing
    * - ``bira_batch``
      - 300 batches of random memories of the sixteen-memory build, fed in parallel, with maps
