@@ -29,6 +29,20 @@ task automatic sw_repair_entry(int m, int target, bit enable, int value);
   forget_repaired(m);
 endtask
 
+// Entry from the model, -1 or -2 for a refused request
+task automatic sw_repair_row_any(int m, int row, int entry);
+  sw_repair(m, SWREP_ROW_ANY, 1'b1, row);
+  wait_swrep_done(m, row, entry);
+  if (entry == 0) begin
+    repair[m].row0_en = 1'b1;
+    repair[m].row0 = row;
+  end else if (entry == 1) begin
+    repair[m].row1_en = 1'b1;
+    repair[m].row1 = row;
+  end
+  forget_repaired(m);
+endtask
+
 task automatic test_repair_words_sw_repair();
   int dirty;
   int served;
@@ -77,21 +91,18 @@ task automatic test_repair_words_sw_repair();
   model_repair(served);
   entry = olm_sw_repair_free(served, row);
   tb_check(entry >= 0, $sformatf("model finds no free entry for row 0x%0h", row));
-  sw_repair(served, SWREP_ROW_ANY, 1'b1, row);
-  wait_swrep_settled();
-  expect_swrep_status(SWREP_DONE, "free row in service");
-  if (entry == 0) begin
-    repair[served].row0_en = 1'b1;
-    repair[served].row0 = row;
-  end else begin
-    repair[served].row1_en = 1'b1;
-    repair[served].row1 = row;
-  end
-  forget_repaired(served);
+  sw_repair_row_any(served, row, entry);
   check_every_repair("free row in service");
 
-  // image after a controller reset
+  // a free-row request after rst_ni, decided from the refilled image
   pulse_rst($urandom_range(2, 10));
-  wait_cycles(2000);
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+  row = $urandom_range((mem_words(served) >> mem_col_bits(served)) - 1);
+  while ((repair[served].row0_en && row == repair[served].row0) ||
+         (repair[served].row1_en && row == repair[served].row1))
+    row = (row + 1) % (mem_words(served) >> mem_col_bits(served));
+  model_repair(served);
+  entry = olm_sw_repair_free(served, row);
+  sw_repair_row_any(served, row, entry);
   check_every_repair("after rst_ni");
 endtask

@@ -1961,6 +1961,8 @@ task automatic run_test(string name);
     "bira_runs_random": test_bira_runs_random();
     "offline_cm_time": test_offline_cm_time();
     "repair_words_sw_repair": test_repair_words_sw_repair();
+    "soak", "retention_fail_marks", "repair_image_after_rst", "bira_claim_reads":
+      run_soak_test(name);
     default: begin
       if (is_repair_test(name)) run_repair_test(name);
       else if (name.len() > 6 && name.substr(0, 5) == "fault_")
