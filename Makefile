@@ -18,7 +18,9 @@ UNIT_DIR = dv/unit
 CHAIN_F = dv/tb/tb_chain.f
 MODEL_C = dv/model/ol_model.c
 TEST_LIST = dv/tests/tests.list
-TEST_TIMEOUT = 300
+# Wall-clock limit of one simulation run in seconds. The sixteen-memory in-field runs take
+# several minutes on a loaded or two-core machine.
+TEST_TIMEOUT = 900
 MURPHI_MODELS = $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT = 300
 FORMAL_JOBS = $(wildcard dv/formal/*.sby)
