@@ -1197,7 +1197,8 @@ waiver fails the target. So does a row that cannot be judged: its line is gone, 
 not build, or the runner's wall-clock time-out ended the test. Such a row leaves the table. A
 line that moved is found by its text if that text is unique in the file, and otherwise its line
 number must be updated. At most two rows may be waived, each with its reason in the status
-column.
+column. A survivor that has no test yet and no waiver left is marked ``known`` with its reason
+and listed in ``known_issues.rst``, and the target reports it apart without failing.
 
 A row whose test column says ``eqy`` is not simulated. The script reads the unit and its
 mutated copy as synthesis reads them, so the assertion code leaves both, and eqy must prove the

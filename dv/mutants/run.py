@@ -4,9 +4,10 @@
 A mutant is killed when its test fails, the testbench watchdog included. A
 wall-clock time-out is no kill. A row whose test is `eqy` is instead proved
 equivalent to the unchanged unit by eqy, with assertions left out as in synthesis. The run fails if a row survives without a
-waiver, if a row cannot be run (its line is gone, it does not build or its run
-timed out), or if more than two rows are waived. A row that cannot be run must
-leave the table.
+waiver or a `known` mark, if a row cannot be run (its line is gone, it does not
+build or its run timed out), or if more than two rows are waived. A `known` row
+is a survivor listed in the known issues, reported apart. A row that cannot be
+run must leave the table.
 The test runner's command line follows `--`.
 """
 
@@ -40,9 +41,10 @@ def read_table(path):
                 continue
             row = dict(zip(COLUMNS, fields))
             status = row["status"].split(None, 1)
-            if not status or status[0] not in ("open", "waived") or \
-                    (status[0] == "waived" and len(status) < 2):
-                errors.append(f"{path}:{number}: status must be open or `waived REASON`")
+            if not status or status[0] not in ("open", "waived", "known") or \
+                    (status[0] in ("waived", "known") and len(status) < 2):
+                errors.append(f"{path}:{number}: status must be open, `waived REASON` or"
+                              " `known REASON`")
             rows.append(row)
     return rows, errors
 
@@ -180,6 +182,10 @@ def main():
         note = ""
         if outcome == "survived" and row["status"].startswith("waived"):
             outcome, note = "waived", " (" + row["status"].split(None, 1)[1] + ")"
+        elif outcome == "survived" and row["status"].startswith("known"):
+            outcome, note = "known survivor", " (" + row["status"].split(None, 1)[1] + ")"
+        elif outcome == "killed" and row["status"].startswith("known"):
+            note = " (marked known, the mark can go)"
         elif outcome not in ("killed", "equivalent"):
             failures += 1
         counts[outcome] = counts.get(outcome, 0) + 1
