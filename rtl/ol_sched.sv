@@ -138,10 +138,6 @@ module ol_sched
 
   // Registers
   state_e state_d, state_q;
-  logic pend_prod_d, pend_prod_q;
-  logic pend_infield_d, pend_infield_q;
-  logic [GROUP_W-1:0] pend_group_d, pend_group_q;
-  run_opt_t pend_opt_d, pend_opt_q;
   logic [GROUP_W-1:0] run_group_d, run_group_q;
   run_opt_t run_opt_d, run_opt_q;
   logic run_fail_d, run_fail_q;
@@ -163,7 +159,6 @@ module ol_sched
   logic hold_d, hold_q;
   logic mask_we_d, mask_we_q;
   logic [MAX_MEMS-1:0] march_mask_d, march_mask_q;
-  logic cmd_refused_d, cmd_refused_q;
   logic done_event_d, done_event_q;
   logic fail_event_d, fail_event_q;
   logic repair_event_d, repair_event_q;
@@ -172,7 +167,30 @@ module ol_sched
   logic [MAX_MEMS-1:0] bira_analysed_d, bira_analysed_q;
   logic [MAX_MEMS-1:0] bira_overflow_d, bira_overflow_q;
   logic infield_start_d, infield_start_q;
-  logic infield_log_d, infield_log_q;
+
+  // Run requests
+  logic               pend_prod_q;
+  logic               pend_infield_q;
+  logic [GROUP_W-1:0] pend_group_q;
+  run_opt_t           pend_opt_q;
+  logic               take_prod;
+  logic               take_infield;
+
+  ol_sched_requests u_requests (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_i         (cmd_i),
+      .abort_i       (abort_i),
+      .idle_i        (state_q inside {ST_IDLE, ST_BOOT}),
+      .take_prod_i   (take_prod),
+      .take_infield_i(take_infield),
+      .pend_prod_o   (pend_prod_q),
+      .pend_infield_o(pend_infield_q),
+      .pend_group_o  (pend_group_q),
+      .pend_opt_o    (pend_opt_q),
+      .infield_log_o (infield_log_o),
+      .cmd_refused_o (cmd_refused_o)
+  );
 
   // Collar status, resynchronization and collar controls
   logic [MAX_MEMS-1:0] mode_claimed;
@@ -278,10 +296,6 @@ module ol_sched
 
   always_comb begin
     state_d = state_q;
-    pend_prod_d = pend_prod_q;
-    pend_infield_d = pend_infield_q;
-    pend_group_d = pend_group_q;
-    pend_opt_d = pend_opt_q;
     run_group_d = run_group_q;
     run_opt_d = run_opt_q;
     run_fail_d = run_fail_q;
@@ -303,7 +317,6 @@ module ol_sched
     hold_d = hold_q;
     mask_we_d = 1'b0;
     march_mask_d = march_mask_q;
-    cmd_refused_d = 1'b0;
     done_event_d = 1'b0;
     fail_event_d = 1'b0;
     repair_event_d = 1'b0;
@@ -312,27 +325,13 @@ module ol_sched
     bira_analysed_d = bira_analysed_q;
     bira_overflow_d = bira_overflow_q;
     infield_start_d = 1'b0;
-    infield_log_d = infield_log_q;
 
-    // Abort before start, as in a command write
-    if (abort_i && state_q inside {ST_IDLE, ST_BOOT}) begin
-      pend_prod_d = 1'b0;
-      pend_infield_d = 1'b0;
-    end else if (abort_i) begin
+    take_prod = 1'b0;
+    take_infield = 1'b0;
+
+    // An abort before the start only clears the requests
+    if (abort_i && !(state_q inside {ST_IDLE, ST_BOOT})) begin
       abort_req_d = 1'b1;
-    end
-
-    if (cmd_i.start) begin
-      if (cmd_i.run == RUN_PROD && !pend_prod_d) begin
-        pend_prod_d  = 1'b1;
-        pend_group_d = cmd_i.group;
-        pend_opt_d   = cmd_i.opt;
-      end else if (cmd_i.run == RUN_INFIELD && !pend_infield_d) begin
-        pend_infield_d = 1'b1;
-        infield_log_d  = cmd_i.opt.log;
-      end else begin
-        cmd_refused_d = 1'b1;
-      end
     end
 
     // Claimed collars left over from a controller reset become dirty
@@ -349,12 +348,12 @@ module ol_sched
             state_d = ST_IDLE;
           end else if (pend_prod_q && !abort_i && !bira_busy_i) begin
             state_d = ST_START;
-            pend_prod_d = 1'b0;
+            take_prod = 1'b1;
             run_group_d = pend_group_q;
             run_opt_d = pend_opt_q;
           end else if (pend_infield_q && !abort_i) begin
             state_d = ST_INFIELD;
-            pend_infield_d = 1'b0;
+            take_infield = 1'b1;
             infield_start_d = 1'b1;
             run_fail_d = 1'b0;
           end
@@ -642,10 +641,6 @@ module ol_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
-      pend_prod_q <= 1'b0;
-      pend_infield_q <= 1'b0;
-      pend_group_q <= '0;
-      pend_opt_q <= '0;
       run_group_q <= '0;
       run_opt_q <= '0;
       run_fail_q <= 1'b0;
@@ -667,7 +662,6 @@ module ol_sched
       hold_q <= 1'b0;
       mask_we_q <= 1'b0;
       march_mask_q <= '0;
-      cmd_refused_q <= 1'b0;
       done_event_q <= 1'b0;
       fail_event_q <= 1'b0;
       repair_event_q <= 1'b0;
@@ -676,13 +670,8 @@ module ol_sched
       bira_analysed_q <= '0;
       bira_overflow_q <= '0;
       infield_start_q <= 1'b0;
-      infield_log_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      pend_prod_q <= pend_prod_d;
-      pend_infield_q <= pend_infield_d;
-      pend_group_q <= pend_group_d;
-      pend_opt_q <= pend_opt_d;
       run_group_q <= run_group_d;
       run_opt_q <= run_opt_d;
       run_fail_q <= run_fail_d;
@@ -704,7 +693,6 @@ module ol_sched
       hold_q <= hold_d;
       mask_we_q <= mask_we_d;
       march_mask_q <= march_mask_d;
-      cmd_refused_q <= cmd_refused_d;
       done_event_q <= done_event_d;
       fail_event_q <= fail_event_d;
       repair_event_q <= repair_event_d;
@@ -713,7 +701,6 @@ module ol_sched
       bira_analysed_q <= bira_analysed_d;
       bira_overflow_q <= bira_overflow_d;
       infield_start_q <= infield_start_d;
-      infield_log_q <= infield_log_d;
     end
   end
 
@@ -742,7 +729,6 @@ module ol_sched
 
   assign run_active_o = state_q != ST_IDLE;
   assign run_pending_o = {pend_infield_q, pend_prod_q, boot_want};
-  assign cmd_refused_o = cmd_refused_q;
   assign verdict_o = verdict_q;
   assign boot_req_o = state_q == ST_BOOT;
   assign svc_grant_o = (state_q == ST_IDLE && ready && !march_busy_i && !boot_busy_i && !need_boot &&
@@ -765,7 +751,6 @@ module ol_sched
   assign fail_event_o = fail_event_q;
   assign repair_event_o = repair_event_q;
   assign infield_start_o = infield_start_q;
-  assign infield_log_o = infield_log_q;
   assign infield_abort_o = (state_q == ST_INFIELD) && abort_now;
 
   // The analysis follows the batch starts of BIRA runs only, so its results and our status
@@ -841,7 +826,6 @@ module ol_sched
   `OL_ASSERT(a_apply_idle, !run_active_o && !svc_pending_i |-> apply_o == '1, clk_i, rst_ni)
   `OL_ASSERT(a_done_ends_run, done_event_o |-> !run_active_o, clk_i, rst_ni)
   `OL_ASSERT(a_fail_with_done, fail_event_o |-> done_event_o, clk_i, rst_ni)
-  `OL_ASSERT(a_refused_on_start, cmd_refused_o |-> $past(cmd_i.start), clk_i, rst_ni)
   `OL_ASSERT(a_run_after_image, march_start_o |-> image_valid_i, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_march, {march_start_o, march_abort_o, march_hold_o, march_mask_we_o},
