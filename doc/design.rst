@@ -79,8 +79,9 @@ pending beats, the stages clear, ``ol_march`` sets every credit count to ``QUEUE
 scheduler then waits until every collar reports ``test_idle`` before it starts anything.
 
 The collar side of the scheduler (the collar status view, this count, the readiness, the memory
-state for ``MEM_STATUS`` and the registered collar controls) sits in ``ol_sched_collars``, so
-``ol_sched`` itself holds only the run requests and the batch sequence.
+state for ``MEM_STATUS`` and the registered collar controls) sits in ``ol_sched_collars``, and
+the pending run requests of ``CMD`` writes sit in ``ol_sched_requests``, so ``ol_sched`` itself
+holds the choice of run and the batch sequence.
 
 After a controller reset ``ol_repair`` has an empty image. As soon as it is idle and no collar
 waits for a boot load, it runs a scan: one capture and one rotation with no target, which fills
