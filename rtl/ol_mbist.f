@@ -10,6 +10,7 @@ ol_apb_view.sv
 ol_apb.sv
 ol_sched_fit.sv
 ol_sched_requests.sv
+ol_sched_results.sv
 ol_sched_collars.sv
 ol_sched.sv
 ol_march.sv

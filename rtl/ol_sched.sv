@@ -137,42 +137,47 @@ module ol_sched
   endfunction
 
   // Registers
+  // Run state holds its value, and the pulses toward other units last one cycle unless set again.
+  typedef struct packed {
+    logic [GROUP_W-1:0] run_group;
+    run_opt_t run_opt;
+    logic run_fail;
+    logic abort_req;
+    logic aborting;
+    logic march_ended;
+    logic retention_pass;
+    logic [MAX_MEMS-1:0] todo;
+    logic [MAX_MEMS-1:0] batch;
+    logic [MAX_MEMS-1:0] bypass;
+    logic [MAX_MEMS-1:0] run_mask;
+    march_run_t march_run;
+    logic hold;
+    logic [MAX_MEMS-1:0] march_mask;
+  } run_state_t;
+
+  typedef struct packed {
+    logic [DELAY_W-1:0] delay;
+    logic [MAX_MEMS-1:0] claim;
+    logic [MAX_MEMS-1:0] finish;
+    logic march_start;
+    logic march_abort;
+    logic mask_we;
+    logic done_event;
+    logic fail_event;
+    logic repair_event;
+    logic bira_analyze;
+    logic infield_start;
+  } pulses_t;
+
   state_e state_d, state_q;
-  logic [GROUP_W-1:0] run_group_d, run_group_q;
-  run_opt_t run_opt_d, run_opt_q;
-  logic run_fail_d, run_fail_q;
-  logic abort_req_d, abort_req_q;
-  logic aborting_d, aborting_q;
-  logic march_ended_d, march_ended_q;
-  logic retention_pass_d, retention_pass_q;
-  logic [DELAY_W-1:0] delay_d, delay_q;
-  logic [MAX_MEMS-1:0] todo_d, todo_q;
-  logic [MAX_MEMS-1:0] batch_d, batch_q;
-  logic [MAX_MEMS-1:0] bypass_d, bypass_q;
-  logic [MAX_MEMS-1:0] run_mask_d, run_mask_q;
-  verdict_e [MAX_MEMS-1:0] verdict_d, verdict_q;
-  logic [MAX_MEMS-1:0] claim_d, claim_q;
-  logic [MAX_MEMS-1:0] finish_d, finish_q;
-  march_run_t march_run_d, march_run_q;
-  logic march_start_d, march_start_q;
-  logic march_abort_d, march_abort_q;
-  logic hold_d, hold_q;
-  logic mask_we_d, mask_we_q;
-  logic [MAX_MEMS-1:0] march_mask_d, march_mask_q;
-  logic done_event_d, done_event_q;
-  logic fail_event_d, fail_event_q;
-  logic repair_event_d, repair_event_q;
-  logic bira_analyze_d, bira_analyze_q;
-  logic [MAX_MEMS-1:0] bira_mask_d, bira_mask_q;
-  logic [MAX_MEMS-1:0] bira_analysed_d, bira_analysed_q;
-  logic [MAX_MEMS-1:0] bira_overflow_d, bira_overflow_q;
-  logic infield_start_d, infield_start_q;
+  run_state_t run_d, run_q;
+  pulses_t pulse_d, pulse_q;
 
   // Run requests
-  logic               pend_prod_q;
-  logic               pend_infield_q;
-  logic [GROUP_W-1:0] pend_group_q;
-  run_opt_t           pend_opt_q;
+  logic               pend_prod;
+  logic               pend_infield;
+  logic [GROUP_W-1:0] pend_group;
+  run_opt_t           pend_opt;
   logic               take_prod;
   logic               take_infield;
 
@@ -184,10 +189,10 @@ module ol_sched
       .idle_i        (state_q inside {ST_IDLE, ST_BOOT}),
       .take_prod_i   (take_prod),
       .take_infield_i(take_infield),
-      .pend_prod_o   (pend_prod_q),
-      .pend_infield_o(pend_infield_q),
-      .pend_group_o  (pend_group_q),
-      .pend_opt_o    (pend_opt_q),
+      .pend_prod_o   (pend_prod),
+      .pend_infield_o(pend_infield),
+      .pend_group_o  (pend_group),
+      .pend_opt_o    (pend_opt),
       .infield_log_o (infield_log_o),
       .cmd_refused_o (cmd_refused_o)
   );
@@ -208,11 +213,11 @@ module ol_sched
       .mem_rst_ni    (mem_rst_ni),
       .collar_stat_i (collar_stat_i),
       .collar_ctrl_o (collar_ctrl_o),
-      .claim_i       (claim_q),
-      .claim_next_i  (claim_d),
-      .finish_i      (finish_q),
-      .bypass_i      (bypass_q),
-      .batch_i       (batch_q),
+      .claim_i       (pulse_q.claim),
+      .claim_next_i  (pulse_d.claim),
+      .finish_i      (pulse_q.finish),
+      .bypass_i      (run_q.bypass),
+      .batch_i       (run_q.batch),
       .release_i     (release_i),
       .infield_mem_i (infield_mem_i),
       .mode_claimed_o(mode_claimed),
@@ -228,7 +233,7 @@ module ol_sched
 
   // Batch fit
   // The fit is registered, so each state that uses it is preceded by one that offers the same
-  // candidates. ST_START offers the whole group, which todo_q holds from ST_FORM on, and
+  // candidates. ST_START offers the whole group, which run_q.todo holds from ST_FORM on, and
   // ST_REFIT offers the batch under the power fields that ST_APPLY has just committed.
   logic [MAX_MEMS-1:0] in_group;
   logic [MAX_MEMS-1:0] over_budget;
@@ -238,15 +243,15 @@ module ol_sched
 
   always_comb begin
     for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      in_group[mem] = MEMS_USED[mem] & (cfg_i.group[mem] == run_group_q);
+      in_group[mem] = MEMS_USED[mem] & (cfg_i.group[mem] == run_q.run_group);
       over_budget[mem] = BUDGET_W'(cfg_i.weight[mem]) > cfg_i.budget;
     end
     if (state_q == ST_START) begin
       fit_cand = in_group & ~over_budget;
     end else if (state_q == ST_REFIT) begin
-      fit_cand = batch_q & in_group;
+      fit_cand = run_q.batch & in_group;
     end else begin
-      fit_cand = todo_q & in_group & ~over_budget;
+      fit_cand = run_q.todo & in_group & ~over_budget;
     end
   end
 
@@ -256,25 +261,17 @@ module ol_sched
       .cand_i   (fit_cand),
       .weight_i (cfg_i.weight),
       .budget_i (cfg_i.budget),
-      .single_i (run_opt_q.log),
+      .single_i (run_q.run_opt.log),
       .fit_o    (fit),
       .reached_o(fit_reached)
   );
 
   // Batch results
-  logic [MAX_MEMS-1:0] batch_fail;
   logic [MAX_MEMS-1:0] batch_idle;
   logic                march_live;
 
-  always_comb begin
-    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      batch_fail[mem] = first_fail_i[mem].valid |
-          (run_opt_q.misr & run_opt_q.misr_check & ~misr_match_i[mem]);
-    end
-  end
-
-  assign batch_idle = resp_idle_i | ~batch_q;
-  assign march_live = !march_ended_q && (state_q inside {ST_MARCH, ST_HOLD, ST_APPLY, ST_REFIT,
+  assign batch_idle = resp_idle_i | ~run_q.batch;
+  assign march_live = !run_q.march_ended && (state_q inside {ST_MARCH, ST_HOLD, ST_APPLY, ST_REFIT,
                                                          ST_RECALC, ST_DRAIN});
 
   // Run control
@@ -283,60 +280,80 @@ module ol_sched
   logic bira_run;
   logic bira_due;
 
-  assign abort_now = abort_i || abort_req_q;
+  assign abort_now = abort_i || run_q.abort_req;
 
   // A selected retention pass is not run a second time
-  assign retention_due = run_opt_q.retention && !retention_pass_q && !aborting_q && !abort_now &&
-      batch_q != '0 && march_run_q.alg != ALG_RETENTION;
+  assign retention_due = run_q.run_opt.retention && !run_q.retention_pass && !run_q.aborting && !abort_now &&
+      run_q.batch != '0 && run_q.march_run.alg != ALG_RETENTION;
 
   // MISR mode compares nothing, so the analysis would find every memory fault-free and clear its
   // repair. A run with both options therefore analyses nothing.
-  assign bira_run = run_opt_q.bira && !run_opt_q.misr;
-  assign bira_due = bira_run && !aborting_q && !abort_now && batch_q != '0;
+  assign bira_run = run_q.run_opt.bira && !run_q.run_opt.misr;
+  assign bira_due = bira_run && !run_q.aborting && !abort_now && run_q.batch != '0;
+
+  // Verdicts and BIRA bookkeeping
+  logic [MAX_MEMS-1:0] verdict_clear;
+  logic [MAX_MEMS-1:0] verdict_skip;
+  logic [MAX_MEMS-1:0] verdict_cancel;
+  logic [MAX_MEMS-1:0] verdict_abort;
+  logic [MAX_MEMS-1:0] verdict_judge;
+  logic [MAX_MEMS-1:0] verdict_reset_abort;
+  logic                judge_fail;
+  logic                analysis_done;
+
+  ol_sched_results #(
+      .NUM_MEMS(NUM_MEMS)
+  ) u_results (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (verdict_clear),
+      .skip_i           (verdict_skip),
+      .cancel_i         (verdict_cancel),
+      .abort_i          (verdict_abort),
+      .judge_i          (verdict_judge),
+      .reset_abort_i    (verdict_reset_abort),
+      .infield_we_i     (infield_verdict_we_i),
+      .infield_verdict_i(infield_verdict_i),
+      .first_fail_i     (first_fail_i),
+      .misr_match_i     (misr_match_i),
+      .misr_check_i     (run_q.run_opt.misr & run_q.run_opt.misr_check),
+      .verdict_o        (verdict_o),
+      .judge_fail_o     (judge_fail),
+      .bira_clear_i     (state_q == ST_START && bira_run),
+      .group_i          (in_group),
+      .batch_i          (run_q.batch),
+      .analysis_done_i  (analysis_done),
+      .load_done_i      (state_q == ST_LOAD && bira_load_done_i),
+      .repairable_i     (bira_repairable_i),
+      .overflow_i       (bira_overflow_i),
+      .load_mask_o      (bira_load_mask_o),
+      .bira_status_o    (bira_status_o)
+  );
 
   always_comb begin
     state_d = state_q;
-    run_group_d = run_group_q;
-    run_opt_d = run_opt_q;
-    run_fail_d = run_fail_q;
-    abort_req_d = abort_req_q;
-    aborting_d = aborting_q;
-    march_ended_d = march_ended_q | march_done_i;
-    retention_pass_d = retention_pass_q;
-    delay_d = '0;
-    todo_d = todo_q;
-    batch_d = batch_q;
-    bypass_d = bypass_q;
-    run_mask_d = run_mask_q;
-    verdict_d = verdict_q;
-    claim_d = '0;
-    finish_d = '0;
-    march_run_d = march_run_q;
-    march_start_d = 1'b0;
-    march_abort_d = 1'b0;
-    hold_d = hold_q;
-    mask_we_d = 1'b0;
-    march_mask_d = march_mask_q;
-    done_event_d = 1'b0;
-    fail_event_d = 1'b0;
-    repair_event_d = 1'b0;
-    bira_analyze_d = 1'b0;
-    bira_mask_d = bira_mask_q;
-    bira_analysed_d = bira_analysed_q;
-    bira_overflow_d = bira_overflow_q;
-    infield_start_d = 1'b0;
+    run_d = run_q;
+    run_d.march_ended = run_q.march_ended | march_done_i;
+    pulse_d = '0;
+    verdict_clear = '0;
+    verdict_skip = '0;
+    verdict_cancel = '0;
+    verdict_abort = '0;
+    verdict_judge = '0;
+    verdict_reset_abort = '0;
+    analysis_done = 1'b0;
 
     take_prod = 1'b0;
     take_infield = 1'b0;
 
     // An abort before the start only clears the requests
     if (abort_i && !(state_q inside {ST_IDLE, ST_BOOT})) begin
-      abort_req_d = 1'b1;
+      run_d.abort_req = 1'b1;
     end
 
     // Claimed collars left over from a controller reset become dirty
     if (resync_last) begin
-      finish_d = mode_claimed;
+      pulse_d.finish = mode_claimed;
     end
 
     unique case (state_q)
@@ -346,16 +363,16 @@ module ol_sched
             state_d = ST_BOOT;
           end else if (!image_valid_i || svc_pending_i) begin
             state_d = ST_IDLE;
-          end else if (pend_prod_q && !abort_i && !bira_busy_i) begin
+          end else if (pend_prod && !abort_i && !bira_busy_i) begin
             state_d = ST_START;
             take_prod = 1'b1;
-            run_group_d = pend_group_q;
-            run_opt_d = pend_opt_q;
-          end else if (pend_infield_q && !abort_i) begin
+            run_d.run_group = pend_group;
+            run_d.run_opt = pend_opt;
+          end else if (pend_infield && !abort_i) begin
             state_d = ST_INFIELD;
             take_infield = 1'b1;
-            infield_start_d = 1'b1;
-            run_fail_d = 1'b0;
+            pulse_d.infield_start = 1'b1;
+            run_d.run_fail = 1'b0;
           end
         end
       end
@@ -363,7 +380,7 @@ module ol_sched
       // The walk takes the configuration that the idle state has just applied
       ST_INFIELD: begin
         if (infield_done_i) begin
-          run_fail_d = infield_fail_i;
+          run_d.run_fail = infield_fail_i;
           state_d = ST_IDLE;
         end
       end
@@ -376,17 +393,10 @@ module ol_sched
 
       // Run start boundary: the algorithm and run fields commit in this cycle
       ST_START: begin
-        for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-          if (in_group[mem]) begin
-            verdict_d[mem] = VERDICT_NONE;
-          end
-        end
-        if (bira_run) begin
-          bira_analysed_d = bira_analysed_q & ~in_group;
-        end
-        todo_d = in_group;
-        run_fail_d = 1'b0;
-        aborting_d = 1'b0;
+        verdict_clear = in_group;
+        run_d.todo = in_group;
+        run_d.run_fail = 1'b0;
+        run_d.aborting = 1'b0;
         state_d = ST_FORM;
       end
 
@@ -395,21 +405,17 @@ module ol_sched
         if (abort_now) begin
           state_d = ST_IDLE;
         end else if (!svc_pending_i) begin
-          for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-            if (todo_q[mem] && in_group[mem] && over_budget[mem] && fit_reached[mem]) begin
-              verdict_d[mem] = VERDICT_SKIPPED;
-              todo_d[mem] = 1'b0;
-            end
-          end
+          verdict_skip = run_q.todo & in_group & over_budget & fit_reached;
+          run_d.todo = run_q.todo & ~verdict_skip;
           if (fit == '0) begin
             state_d = ST_IDLE;
           end else begin
-            todo_d = todo_d & ~fit;
-            batch_d = fit;
-            run_mask_d = fit;
-            claim_d = fit;
-            if (run_opt_q.bira) begin
-              bypass_d = bypass_q | fit;
+            run_d.todo = run_d.todo & ~fit;
+            run_d.batch = fit;
+            run_d.run_mask = fit;
+            pulse_d.claim = fit;
+            if (run_q.run_opt.bira) begin
+              run_d.bypass = run_q.bypass | fit;
             end
             state_d = ST_CLAIM;
           end
@@ -419,58 +425,54 @@ module ol_sched
       ST_CLAIM: begin
         if (abort_now) begin
           // Finish only once every claim has taken effect
-          if ((batch_q & ~mode_claimed) == '0) begin
-            for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-              if (batch_q[mem]) begin
-                verdict_d[mem] = VERDICT_ABORTED;
-              end
-            end
-            finish_d = batch_q;
-            batch_d = '0;
-            run_mask_d = '0;
+          if ((run_q.batch & ~mode_claimed) == '0) begin
+            verdict_abort = run_q.batch;
+            pulse_d.finish = run_q.batch;
+            run_d.batch = '0;
+            run_d.run_mask = '0;
             state_d = ST_IDLE;
           end
-        end else if ((batch_q & ~owned) == '0) begin
-          march_start_d = 1'b1;
-          march_run_d.mask = batch_q;
-          march_run_d.last_index = last_index(batch_q);
-          march_run_d.base_index = '0;
-          march_run_d.alg = cfg_i.alg;
-          march_run_d.background = cfg_i.background;
-          march_run_d.either_down = cfg_i.either_down;
-          march_run_d.addr_mode = cfg_i.addr_mode;
-          march_run_d.misr = run_opt_q.misr;
-          march_run_d.log = run_opt_q.log;
-          march_mask_d = batch_q;
-          march_ended_d = 1'b0;
-          retention_pass_d = 1'b0;
+        end else if ((run_q.batch & ~owned) == '0) begin
+          pulse_d.march_start = 1'b1;
+          run_d.march_run.mask = run_q.batch;
+          run_d.march_run.last_index = last_index(run_q.batch);
+          run_d.march_run.base_index = '0;
+          run_d.march_run.alg = cfg_i.alg;
+          run_d.march_run.background = cfg_i.background;
+          run_d.march_run.either_down = cfg_i.either_down;
+          run_d.march_run.addr_mode = cfg_i.addr_mode;
+          run_d.march_run.misr = run_q.run_opt.misr;
+          run_d.march_run.log = run_q.run_opt.log;
+          run_d.march_mask = run_q.batch;
+          run_d.march_ended = 1'b0;
+          run_d.retention_pass = 1'b0;
           state_d = ST_MARCH;
         end
       end
 
       // The hold is released one cycle after a mask write, while at_boundary is still high
       ST_MARCH: begin
-        hold_d = 1'b0;
+        run_d.hold = 1'b0;
         if (abort_now) begin
-          march_abort_d = !march_ended_q;
-          aborting_d = 1'b1;
+          pulse_d.march_abort = !run_q.march_ended;
+          run_d.aborting = 1'b1;
           state_d = ST_DRAIN;
-        end else if (march_ended_q) begin
+        end else if (run_q.march_ended) begin
           state_d = ST_DRAIN;
         end else if (pending_i.power) begin
-          hold_d  = 1'b1;
+          run_d.hold  = 1'b1;
           state_d = ST_HOLD;
         end
       end
 
       ST_HOLD: begin
         if (abort_now) begin
-          march_abort_d = !march_ended_q;
-          aborting_d = 1'b1;
-          hold_d = 1'b0;
+          pulse_d.march_abort = !run_q.march_ended;
+          run_d.aborting = 1'b1;
+          run_d.hold = 1'b0;
           state_d = ST_DRAIN;
-        end else if (march_ended_q) begin
-          hold_d  = 1'b0;
+        end else if (run_q.march_ended) begin
+          run_d.hold  = 1'b0;
           state_d = ST_DRAIN;
         end else if (march_at_boundary_i) begin
           state_d = ST_APPLY;
@@ -487,17 +489,13 @@ module ol_sched
       end
 
       ST_RECALC: begin
-        for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-          if (batch_q[mem] && !fit[mem]) begin
-            verdict_d[mem] = VERDICT_CANCELLED;
-          end
-        end
-        finish_d = batch_q & ~fit;
-        batch_d = fit;
-        march_mask_d = fit;
-        mask_we_d = 1'b1;
+        verdict_cancel = run_q.batch & ~fit;
+        pulse_d.finish = run_q.batch & ~fit;
+        run_d.batch = fit;
+        run_d.march_mask = fit;
+        pulse_d.mask_we = 1'b1;
         if (fit == '0) begin
-          march_abort_d = 1'b1;
+          pulse_d.march_abort = 1'b1;
           state_d = ST_DRAIN;
         end else begin
           state_d = ST_MARCH;
@@ -505,17 +503,17 @@ module ol_sched
       end
 
       ST_DRAIN: begin
-        hold_d = 1'b0;
+        run_d.hold = 1'b0;
         if (abort_now) begin
-          aborting_d = 1'b1;
+          run_d.aborting = 1'b1;
         end
-        if (march_ended_q && batch_idle == '1) begin
-          delay_d = delay_q + 1'b1;
-          if (delay_q == DELAY_W'(VERDICT_DELAY - 1)) begin
+        if (run_q.march_ended && batch_idle == '1) begin
+          pulse_d.delay = pulse_q.delay + 1'b1;
+          if (pulse_q.delay == DELAY_W'(VERDICT_DELAY - 1)) begin
             if (retention_due) begin
               state_d = ST_RETAIN;
             end else if (bira_due) begin
-              bira_analyze_d = 1'b1;
+              pulse_d.bira_analyze = 1'b1;
               state_d = ST_ANALYZE;
             end else begin
               state_d = ST_VERDICT;
@@ -528,16 +526,16 @@ module ol_sched
       // reads in flight at every start, so we come here only once the comparators are idle.
       ST_RETAIN: begin
         if (abort_now) begin
-          aborting_d = 1'b1;
+          run_d.aborting = 1'b1;
           state_d = ST_VERDICT;
         end else begin
-          march_start_d = 1'b1;
-          march_run_d.mask = batch_q;
-          march_run_d.last_index = last_index(batch_q);
-          march_run_d.alg = ALG_RETENTION;
-          march_mask_d = batch_q;
-          march_ended_d = 1'b0;
-          retention_pass_d = 1'b1;
+          pulse_d.march_start = 1'b1;
+          run_d.march_run.mask = run_q.batch;
+          run_d.march_run.last_index = last_index(run_q.batch);
+          run_d.march_run.alg = ALG_RETENTION;
+          run_d.march_mask = run_q.batch;
+          run_d.march_ended = 1'b0;
+          run_d.retention_pass = 1'b1;
           state_d = ST_MARCH;
         end
       end
@@ -546,18 +544,12 @@ module ol_sched
       ST_ANALYZE: begin
         if (bira_done_i) begin
           if (abort_now) begin
-            aborting_d = 1'b1;
+            run_d.aborting = 1'b1;
             state_d = ST_VERDICT;
           end else begin
-            bira_mask_d = batch_q & bira_repairable_i;
-            bira_overflow_d = (bira_overflow_q & ~batch_q) | (bira_overflow_i & batch_q);
-            repair_event_d = (batch_q & ~bira_repairable_i) != '0;
-            if (bira_mask_d != '0) begin
-              state_d = ST_LOAD;
-            end else begin
-              bira_analysed_d = bira_analysed_q | batch_q;
-              state_d = ST_VERDICT;
-            end
+            analysis_done = 1'b1;
+            pulse_d.repair_event = (run_q.batch & ~bira_repairable_i) != '0;
+            state_d = (run_q.batch & bira_repairable_i) != '0 ? ST_LOAD : ST_VERDICT;
           end
         end
       end
@@ -565,32 +557,25 @@ module ol_sched
       // A requested load always completes, so an abort here only changes the verdicts
       ST_LOAD: begin
         if (abort_now) begin
-          aborting_d = 1'b1;
+          run_d.aborting = 1'b1;
         end
         if (bira_load_done_i) begin
-          bira_analysed_d = bira_analysed_q | batch_q;
           state_d = ST_VERDICT;
         end
       end
 
       ST_VERDICT: begin
-        for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-          if (batch_q[mem]) begin
-            if (aborting_q) begin
-              verdict_d[mem] = VERDICT_ABORTED;
-            end else if (batch_fail[mem]) begin
-              verdict_d[mem] = VERDICT_FAIL;
-              run_fail_d = 1'b1;
-            end else begin
-              verdict_d[mem] = VERDICT_PASS;
-            end
-          end
+        if (run_q.aborting) begin
+          verdict_abort = run_q.batch;
+        end else begin
+          verdict_judge = run_q.batch;
+          run_d.run_fail = run_q.run_fail | judge_fail;
         end
-        finish_d = batch_q;
-        batch_d = '0;
-        run_mask_d = '0;
-        retention_pass_d = 1'b0;
-        state_d = aborting_q ? ST_IDLE : ST_FORM;
+        pulse_d.finish = run_q.batch;
+        run_d.batch = '0;
+        run_d.run_mask = '0;
+        run_d.retention_pass = 1'b0;
+        state_d = run_q.aborting ? ST_IDLE : ST_FORM;
       end
 
       default: begin
@@ -598,109 +583,44 @@ module ol_sched
       end
     endcase
 
-    // In-field verdicts
-    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      if (infield_verdict_we_i[mem]) begin
-        verdict_d[mem] = infield_verdict_i;
-      end
-    end
-
     // Collar reset during a production run: the queues are gone, so end the run at once
     if (!mem_rst_ni && !(state_q inside {ST_IDLE, ST_BOOT})) begin
-      for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-        if (batch_q[mem]) begin
-          verdict_d[mem] = VERDICT_ABORTED;
-        end
-      end
-      march_abort_d = march_live;
-      finish_d = '0;
-      claim_d = '0;
-      march_start_d = 1'b0;
-      mask_we_d = 1'b0;
-      hold_d = 1'b0;
-      batch_d = '0;
-      run_mask_d = '0;
+      verdict_reset_abort = run_q.batch;
+      pulse_d.march_abort = march_live;
+      pulse_d.finish = '0;
+      pulse_d.claim = '0;
+      pulse_d.march_start = 1'b0;
+      pulse_d.mask_we = 1'b0;
+      run_d.hold = 1'b0;
+      run_d.batch = '0;
+      run_d.run_mask = '0;
       state_d = ST_IDLE;
     end
 
     // A finished memory gets its repair back at once, since software may release it mid-run
-    bypass_d = bypass_d & ~finish_d;
+    run_d.bypass = run_d.bypass & ~pulse_d.finish;
 
     // Run end
     if (state_q != ST_IDLE && state_q != ST_BOOT && state_d == ST_IDLE) begin
-      done_event_d = 1'b1;
-      fail_event_d = run_fail_d;
-      todo_d = '0;
-      bypass_d = '0;
-      abort_req_d = 1'b0;
-      aborting_d = 1'b0;
-      retention_pass_d = 1'b0;
+      pulse_d.done_event = 1'b1;
+      pulse_d.fail_event = run_d.run_fail;
+      run_d.todo = '0;
+      run_d.bypass = '0;
+      run_d.abort_req = 1'b0;
+      run_d.aborting = 1'b0;
+      run_d.retention_pass = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
-      run_group_q <= '0;
-      run_opt_q <= '0;
-      run_fail_q <= 1'b0;
-      abort_req_q <= 1'b0;
-      aborting_q <= 1'b0;
-      march_ended_q <= 1'b0;
-      retention_pass_q <= 1'b0;
-      delay_q <= '0;
-      todo_q <= '0;
-      batch_q <= '0;
-      bypass_q <= '0;
-      run_mask_q <= '0;
-      verdict_q <= {MAX_MEMS{VERDICT_NONE}};
-      claim_q <= '0;
-      finish_q <= '0;
-      march_run_q <= '0;
-      march_start_q <= 1'b0;
-      march_abort_q <= 1'b0;
-      hold_q <= 1'b0;
-      mask_we_q <= 1'b0;
-      march_mask_q <= '0;
-      done_event_q <= 1'b0;
-      fail_event_q <= 1'b0;
-      repair_event_q <= 1'b0;
-      bira_analyze_q <= 1'b0;
-      bira_mask_q <= '0;
-      bira_analysed_q <= '0;
-      bira_overflow_q <= '0;
-      infield_start_q <= 1'b0;
+      run_q <= '0;
+      pulse_q <= '0;
     end else begin
       state_q <= state_d;
-      run_group_q <= run_group_d;
-      run_opt_q <= run_opt_d;
-      run_fail_q <= run_fail_d;
-      abort_req_q <= abort_req_d;
-      aborting_q <= aborting_d;
-      march_ended_q <= march_ended_d;
-      retention_pass_q <= retention_pass_d;
-      delay_q <= delay_d;
-      todo_q <= todo_d;
-      batch_q <= batch_d;
-      bypass_q <= bypass_d;
-      run_mask_q <= run_mask_d;
-      verdict_q <= verdict_d;
-      claim_q <= claim_d;
-      finish_q <= finish_d;
-      march_run_q <= march_run_d;
-      march_start_q <= march_start_d;
-      march_abort_q <= march_abort_d;
-      hold_q <= hold_d;
-      mask_we_q <= mask_we_d;
-      march_mask_q <= march_mask_d;
-      done_event_q <= done_event_d;
-      fail_event_q <= fail_event_d;
-      repair_event_q <= repair_event_d;
-      bira_analyze_q <= bira_analyze_d;
-      bira_mask_q <= bira_mask_d;
-      bira_analysed_q <= bira_analysed_d;
-      bira_overflow_q <= bira_overflow_d;
-      infield_start_q <= infield_start_d;
+      run_q <= run_d;
+      pulse_q <= pulse_d;
     end
   end
 
@@ -728,45 +648,36 @@ module ol_sched
   end
 
   assign run_active_o = state_q != ST_IDLE;
-  assign run_pending_o = {pend_infield_q, pend_prod_q, boot_want};
-  assign verdict_o = verdict_q;
+  assign run_pending_o = {pend_infield, pend_prod, boot_want};
   assign boot_req_o = state_q == ST_BOOT;
   assign svc_grant_o = (state_q == ST_IDLE && ready && !march_busy_i && !boot_busy_i && !need_boot &&
                         image_valid_i) || (state_q == ST_FORM && !abort_now);
   // The retention pass is no new run start, so the first-fail records, the signatures and the
   // fail FIFO carry over from the batch's first pass.
-  assign run_start_o = march_start_q && !retention_pass_q;
+  assign run_start_o = pulse_q.march_start && !run_q.retention_pass;
 
   // Run-wide records clear once per run, not per batch
   assign run_begin_o = state_q == ST_START;
-  assign fifo_clear_o = (state_q == ST_START) && run_opt_q.log;
-  assign run_mask_o = run_mask_q;
-  assign march_start_o = march_start_q;
-  assign march_run_o = march_run_q;
-  assign march_abort_o = march_abort_q;
-  assign march_hold_o = hold_q;
-  assign march_mask_we_o = mask_we_q;
-  assign march_mask_o = march_mask_q;
-  assign done_event_o = done_event_q;
-  assign fail_event_o = fail_event_q;
-  assign repair_event_o = repair_event_q;
-  assign infield_start_o = infield_start_q;
+  assign fifo_clear_o = (state_q == ST_START) && run_q.run_opt.log;
+  assign run_mask_o = run_q.run_mask;
+  assign march_start_o = pulse_q.march_start;
+  assign march_run_o = run_q.march_run;
+  assign march_abort_o = pulse_q.march_abort;
+  assign march_hold_o = run_q.hold;
+  assign march_mask_we_o = pulse_q.mask_we;
+  assign march_mask_o = run_q.march_mask;
+  assign done_event_o = pulse_q.done_event;
+  assign fail_event_o = pulse_q.fail_event;
+  assign repair_event_o = pulse_q.repair_event;
+  assign infield_start_o = pulse_q.infield_start;
   assign infield_abort_o = (state_q == ST_INFIELD) && abort_now;
 
   // The analysis follows the batch starts of BIRA runs only, so its results and our status
   // describe the last BIRA run of each memory.
   assign bira_start_o = run_start_o && bira_run;
-  assign bira_analyze_o = bira_analyze_q;
+  assign bira_analyze_o = pulse_q.bira_analyze;
   assign bira_load_o = state_q == ST_LOAD;
-  assign bira_load_mask_o = bira_mask_q;
 
-  always_comb begin
-    for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
-      bira_status_o[mem].analysed   = bira_analysed_q[mem];
-      bira_status_o[mem].repairable = bira_analysed_q[mem] & bira_repairable_i[mem];
-      bira_status_o[mem].overflow   = bira_analysed_q[mem] & bira_overflow_q[mem];
-    end
-  end
 
   // Fields this unit does not use
   logic unused_inputs;
@@ -793,9 +704,9 @@ module ol_sched
   logic [MAX_MEMS-1:0] fit_cand_now;
   logic [BUDGET_W+MAX_MEMS*WEIGHT_W:0] fit_power;
 
-  assign fit_cand_now = (state_q == ST_RECALC) ? batch_q & in_group :
-      todo_q & in_group & ~over_budget;
-  assign fit_power = {cfg_i.budget, cfg_i.weight, run_opt_q.log};
+  assign fit_cand_now = (state_q == ST_RECALC) ? run_q.batch & in_group :
+      run_q.todo & in_group & ~over_budget;
+  assign fit_power = {cfg_i.budget, cfg_i.weight, run_q.run_opt.log};
 
   always_comb begin
     for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
@@ -813,7 +724,7 @@ module ol_sched
              rst_ni)
   `OL_ASSERT(a_one_run, !(boot_busy_i && march_busy_i), clk_i, rst_ni)
   `OL_ASSERT(a_boot_alone, boot_req_o |-> !march_busy_i, clk_i, rst_ni)
-  `OL_ASSERT(a_mask_within_run, (run_mask_o & ~MEMS_USED) == '0 && (batch_q & ~run_mask_o) == '0,
+  `OL_ASSERT(a_mask_within_run, (run_mask_o & ~MEMS_USED) == '0 && (run_q.batch & ~run_mask_o) == '0,
              clk_i, rst_ni)
   `OL_ASSERT(a_mask_we_boundary, march_mask_we_o |-> march_at_boundary_i && march_credits_home_i,
              clk_i, rst_ni)
@@ -830,25 +741,25 @@ module ol_sched
   `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_march, {march_start_o, march_abort_o, march_hold_o, march_mask_we_o},
                    clk_i, rst_ni)
-  `OL_ASSERT(a_retention_opt, retention_pass_q |-> run_opt_q.retention, clk_i, rst_ni)
+  `OL_ASSERT(a_retention_opt, run_q.retention_pass |-> run_q.run_opt.retention, clk_i, rst_ni)
   `OL_ASSERT(a_retention_alg,
-             march_start_o && retention_pass_q |-> march_run_o.alg == ALG_RETENTION, clk_i, rst_ni)
+             march_start_o && run_q.retention_pass |-> march_run_o.alg == ALG_RETENTION, clk_i, rst_ni)
   `OL_ASSERT(a_retention_batch,
-             march_start_o && retention_pass_q |-> march_run_o.mask == batch_q && !run_start_o,
+             march_start_o && run_q.retention_pass |-> march_run_o.mask == run_q.batch && !run_start_o,
              clk_i, rst_ni)
 
   // BIRA handshakes
   logic compares_idle;
 
-  assign compares_idle = march_ended_q && (resp_idle_i | ~run_mask_q) == '1;
+  assign compares_idle = run_q.march_ended && (resp_idle_i | ~run_q.run_mask) == '1;
 
-  `OL_ASSERT(a_bira_start_opt, bira_start_o |-> run_opt_q.bira, clk_i, rst_ni)
+  `OL_ASSERT(a_bira_start_opt, bira_start_o |-> run_q.run_opt.bira, clk_i, rst_ni)
   `OL_ASSERT(a_bira_analyze_idle, bira_analyze_o |-> bira_run && compares_idle && !bira_busy_i,
              clk_i, rst_ni)
   `OL_ASSERT(a_bira_wait_done,
              state_q == ST_ANALYZE && !bira_analyze_o |-> bira_busy_i || bira_done_i, clk_i, rst_ni)
   `OL_ASSERT(a_bira_load_batch,
-             bira_load_o |-> bira_load_mask_o != '0 && (bira_load_mask_o & ~batch_q) == '0, clk_i,
+             bira_load_o |-> bira_load_mask_o != '0 && (bira_load_mask_o & ~run_q.batch) == '0, clk_i,
              rst_ni)
   `OL_ASSERT(a_bira_load_repairable, bira_load_o |-> (bira_load_mask_o & ~bira_repairable_i) == '0,
              clk_i, rst_ni)
@@ -856,10 +767,9 @@ module ol_sched
   `OL_ASSERT(a_bira_load_held, bira_load_o && !bira_load_done_i && mem_rst_ni |=> bira_load_o,
              clk_i, rst_ni)
   `OL_ASSERT(a_bira_load_one, bira_load_done_i |-> bira_load_o, clk_i, rst_ni)
-  `OL_ASSERT(a_bira_status, (bira_analysed_q & ~MEMS_USED) == '0, clk_i, rst_ni)
-  `OL_COVER(c_power_recalc, state_q == ST_RECALC && fit != batch_q, clk_i, rst_ni)
+  `OL_COVER(c_power_recalc, state_q == ST_RECALC && fit != run_q.batch, clk_i, rst_ni)
   `OL_COVER(c_abort_march, march_abort_o, clk_i, rst_ni)
-  `OL_COVER(c_retention_pass, march_start_o && retention_pass_q, clk_i, rst_ni)
+  `OL_COVER(c_retention_pass, march_start_o && run_q.retention_pass, clk_i, rst_ni)
   `OL_COVER(c_bira_load, bira_load_o && bira_load_done_i, clk_i, rst_ni)
   `OL_COVER(c_bira_abort_search, state_q == ST_ANALYZE && bira_done_i && abort_now, clk_i, rst_ni)
   `OL_COVER(c_bira_unrepairable, repair_event_o, clk_i, rst_ni)
