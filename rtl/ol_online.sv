@@ -145,31 +145,39 @@ module ol_online
   end
 
   // Registers
+  typedef struct packed {
+    logic [MEM_IDX_W-1:0] mem;
+    logic [MAX_ADDR_W-1:0] base;
+    logic first;
+    logic open;
+    logic fence_seen;
+    logic abort_held;
+    logic cancel;
+    logic reopen;
+    logic any_fail;
+    alg_sel_e alg;
+    bg_e background;
+    logic either_down;
+    logic log;
+    logic soft_enable;
+  } walk_state_t;
+
+  typedef struct packed {
+    logic [ROWS_W-1:0] fail_rows;
+    logic rerun;
+    logic taken;
+    logic [MAX_MEMS-1:0] repaired;
+    logic [MAX_MEMS-1:0] exhausted;
+    logic repair_event;
+    svc_return_e svc_return;
+    logic svc_close;
+    logic svc_inside;
+    logic svc_landed;
+  } soft_state_t;
+
   state_e state_d, state_q;
-  logic [MEM_IDX_W-1:0] mem_d, mem_q;
-  logic [MAX_ADDR_W-1:0] base_d, base_q;
-  logic first_d, first_q;
-  logic open_d, open_q;
-  logic fence_seen_d, fence_seen_q;
-  logic abort_d, abort_q;
-  logic cancel_d, cancel_q;
-  logic reopen_d, reopen_q;
-  logic any_fail_d, any_fail_q;
-  alg_sel_e alg_d, alg_q;
-  bg_e background_d, background_q;
-  logic either_down_d, either_down_q;
-  logic log_d, log_q;
-  logic soft_d, soft_q;
-  logic [ROWS_W-1:0] fail_rows_d, fail_rows_q;
-  logic rerun_d, rerun_q;
-  logic taken_d, taken_q;
-  logic [MAX_MEMS-1:0] repaired_d, repaired_q;
-  logic [MAX_MEMS-1:0] exhausted_d, exhausted_q;
-  logic repair_event_d, repair_event_q;
-  svc_return_e svc_return_d, svc_return_q;
-  logic svc_close_d, svc_close_q;
-  logic svc_inside_d, svc_inside_q;
-  logic svc_landed_d, svc_landed_q;
+  walk_state_t walk_d, walk_q;
+  soft_state_t soft_d, soft_q;
 
   logic [MAX_MEMS-1:0] mem_mask;
   logic                mem_in_group;
@@ -177,11 +185,11 @@ module ol_online
   logic                last_window;
   logic                abort_now;
 
-  assign mem_mask = MAX_MEMS'(1) << mem_q;
-  assign mem_in_group = in_group[mem_q];
-  assign mem_over_budget = over_budget[mem_q];
-  assign last_window = base_q == last_base(mem_q);
-  assign abort_now = abort_i || abort_q;
+  assign mem_mask = MAX_MEMS'(1) << walk_q.mem;
+  assign mem_in_group = in_group[walk_q.mem];
+  assign mem_over_budget = over_budget[walk_q.mem];
+  assign last_window = walk_q.base == last_base(walk_q.mem);
+  assign abort_now = abort_i || walk_q.abort_held;
 
   // Rows of the window, and the software request's row
   logic [           1:0] mem_col_bits;
@@ -197,13 +205,13 @@ module ol_online
   logic [  MAX_MEMS-1:0] svc_mask;
   logic                  svc_state;
 
-  assign mem_col_bits = col_bits(mem_q);
-  assign fail_offset = (cmp_i[mem_q].addr - base_q) >> mem_col_bits;
+  assign mem_col_bits = col_bits(walk_q.mem);
+  assign fail_offset = (cmp_i[walk_q.mem].addr - walk_q.base) >> mem_col_bits;
   assign fail_row_bit = ROWS_W'(1) << fail_offset[1:0];
-  assign next_row_bit = fail_rows_q & -fail_rows_q;
+  assign next_row_bit = soft_q.fail_rows & -soft_q.fail_rows;
 
   always_comb begin
-    next_row = MAX_ROW_W'(base_q >> mem_col_bits);
+    next_row = MAX_ROW_W'(walk_q.base >> mem_col_bits);
     for (int unsigned offset = 0; offset < ROWS_W; offset++) begin
       if (next_row_bit[offset]) begin
         next_row = next_row + MAX_ROW_W'(offset);
@@ -212,9 +220,9 @@ module ol_online
   end
 
   assign svc_addr = MAX_ADDR_W'(svc_req_i.row) << col_bits(svc_req_i.mem);
-  assign svc_offset = svc_addr - base_q;
-  assign svc_same_mem = svc_req_i.mem == mem_q;
-  assign svc_in_window = svc_same_mem && svc_addr >= base_q && svc_offset < MAX_ADDR_W'(WIN_WORDS);
+  assign svc_offset = svc_addr - walk_q.base;
+  assign svc_same_mem = svc_req_i.mem == walk_q.mem;
+  assign svc_in_window = svc_same_mem && svc_addr >= walk_q.base && svc_offset < MAX_ADDR_W'(WIN_WORDS);
   assign svc_leaving = svc_offset < MAX_ADDR_W'(WIN_SLIDE);
   assign svc_mask = MAX_MEMS'(1) << svc_req_i.mem;
   assign svc_state = state_q inside {SV_OPEN, SV_FENCE, SV_WAIT, SV_UPDATE, SV_CLOSE, SV_CLOSING};
@@ -224,18 +232,18 @@ module ol_online
   logic svc_serve;
 
   assign svc_over_budget = over_budget[svc_req_i.mem];
-  assign svc_serve = svc_req_i.valid && !svc_inside_q && !abort_now && !svc_over_budget;
+  assign svc_serve = svc_req_i.valid && !soft_q.svc_inside && !abort_now && !svc_over_budget;
 
   // The window's own soft-repair enable is the one active at its open or slide
   logic repair_due;
 
-  assign repair_due = !rerun_q && soft_q && fail_rows_q != '0 && !abort_now;
+  assign repair_due = !soft_q.rerun && walk_q.soft_enable && soft_q.fail_rows != '0 && !abort_now;
 
   // Window command toward the engine
   always_comb begin
     inj_op_o = '0;
     inj_op_o.valid = 1'b1;
-    inj_op_o.index = svc_state ? svc_addr : base_q;
+    inj_op_o.index = svc_state ? svc_addr : walk_q.base;
     inj_op_o.addr_mode = ADDR_COL_FAST;
     inj_op_o.mask = svc_state ? svc_mask : mem_mask;
     unique case (state_q)
@@ -256,7 +264,7 @@ module ol_online
     row_svc_o = 1'b0;
     if (state_q == OL_REPAIR) begin
       row_req_o.valid = 1'b1;
-      row_req_o.mem = mem_q;
+      row_req_o.mem = walk_q.mem;
       row_req_o.row = next_row;
     end else if (state_q inside {OL_SVC_ROW, SV_UPDATE}) begin
       row_req_o = svc_req_i;
@@ -267,30 +275,11 @@ module ol_online
   // Walk
   always_comb begin
     state_d = state_q;
-    mem_d = mem_q;
-    base_d = base_q;
-    first_d = first_q;
-    open_d = open_q;
-    fence_seen_d = fence_seen_q | (svc_state ? fence_i[svc_req_i.mem] : fence_i[mem_q]);
-    abort_d = abort_q;
-    cancel_d = cancel_q;
-    reopen_d = reopen_q;
-    any_fail_d = any_fail_q;
-    alg_d = alg_q;
-    background_d = background_q;
-    either_down_d = either_down_q;
-    log_d = log_q;
+    walk_d = walk_q;
+    walk_d.fence_seen = walk_q.fence_seen |
+        (svc_state ? fence_i[svc_req_i.mem] : fence_i[walk_q.mem]);
     soft_d = soft_q;
-    fail_rows_d = fail_rows_q;
-    rerun_d = rerun_q;
-    taken_d = taken_q;
-    repaired_d = repaired_q;
-    exhausted_d = exhausted_q;
-    repair_event_d = 1'b0;
-    svc_return_d = svc_return_q;
-    svc_close_d = svc_close_q;
-    svc_inside_d = svc_inside_q;
-    svc_landed_d = svc_landed_q;
+    soft_d.repair_event = 1'b0;
     svc_done_o = 1'b0;
     verdict_we_o = '0;
     verdict_o = VERDICT_NONE;
@@ -298,7 +287,7 @@ module ol_online
     run_begin_o = 1'b0;
 
     if (state_q != OL_IDLE && abort_i) begin
-      abort_d = 1'b1;
+      walk_d.abort_held = 1'b1;
     end
 
     unique case (state_q)
@@ -306,15 +295,15 @@ module ol_online
         if (start_i) begin
           verdict_we_o = in_group;
           run_begin_o = 1'b1;
-          mem_d = '0;
-          abort_d = 1'b0;
-          any_fail_d = 1'b0;
-          repaired_d = repaired_q & ~in_group;
-          log_d = log_i;
-          exhausted_d = exhausted_q & ~in_group;
+          walk_d.mem = '0;
+          walk_d.abort_held = 1'b0;
+          walk_d.any_fail = 1'b0;
+          soft_d.repaired = soft_q.repaired & ~in_group;
+          walk_d.log = log_i;
+          soft_d.exhausted = soft_q.exhausted & ~in_group;
           state_d = OL_SELECT;
         end else if (svc_req_i.valid && svc_grant_i && !svc_over_budget) begin
-          svc_return_d = SVC_TO_IDLE;
+          soft_d.svc_return = SVC_TO_IDLE;
           state_d = SV_OPEN;
         end
       end
@@ -325,39 +314,39 @@ module ol_online
         if (abort_now) begin
           state_d = OL_END;
         end else if (!pending_i.power) begin
-          if (mem_in_group && !mem_over_budget && in_service_i[mem_q]) begin
-            base_d = '0;
-            first_d = 1'b1;
-            cancel_d = 1'b0;
-            reopen_d = 1'b0;
+          if (mem_in_group && !mem_over_budget && in_service_i[walk_q.mem]) begin
+            walk_d.base = '0;
+            walk_d.first = 1'b1;
+            walk_d.cancel = 1'b0;
+            walk_d.reopen = 1'b0;
             state_d = OL_OPEN;
           end else begin
-            if (mem_in_group && mem_over_budget && in_service_i[mem_q]) begin
+            if (mem_in_group && mem_over_budget && in_service_i[walk_q.mem]) begin
               verdict_we_o = mem_mask;
               verdict_o = VERDICT_SKIPPED;
             end
-            if (mem_q == MEM_IDX_W'(NUM_MEMS - 1)) begin
+            if (walk_q.mem == MEM_IDX_W'(NUM_MEMS - 1)) begin
               state_d = OL_END;
             end else begin
-              mem_d = mem_q + 1'b1;
+              walk_d.mem = walk_q.mem + 1'b1;
             end
           end
         end
       end
 
       OL_OPEN: begin
-        alg_d = cfg_i.alg;
-        background_d = cfg_i.background;
-        either_down_d = cfg_i.either_down;
-        soft_d = cfg_i.soft_repair;
+        walk_d.alg = cfg_i.alg;
+        walk_d.background = cfg_i.background;
+        walk_d.either_down = cfg_i.either_down;
+        walk_d.soft_enable = cfg_i.soft_repair;
         if (inj_ready_i) begin
-          open_d = 1'b1;
+          walk_d.open = 1'b1;
           state_d = OL_START;
         end
       end
 
       OL_START: begin
-        fail_rows_d = '0;
+        soft_d.fail_rows = '0;
         state_d = abort_now ? OL_FENCE : OL_RUN;
       end
 
@@ -369,7 +358,7 @@ module ol_online
 
       OL_FENCE: begin
         if (inj_ready_i) begin
-          fence_seen_d = 1'b0;
+          walk_d.fence_seen = 1'b0;
           state_d = OL_WAIT;
         end
       end
@@ -379,7 +368,7 @@ module ol_online
       // commit could take the memory out of the budget with the window open, so we close the
       // window, apply it with nothing in flight and open the next window afresh.
       OL_WAIT: begin
-        if (fence_seen_q && resp_idle_i[mem_q]) begin
+        if (walk_q.fence_seen && resp_idle_i[walk_q.mem]) begin
           state_d = OL_BOUNDARY;
         end
       end
@@ -387,31 +376,31 @@ module ol_online
       // Every compare of the window is in. We repair its failing rows first, then serve a
       // software repair, and then slide or close.
       OL_BOUNDARY: begin
-        fail_rows_d = '0;
-        if (rerun_q) begin
-          rerun_d = 1'b0;
-          if (fail_rows_q != '0) begin
-            exhausted_d[mem_q] = 1'b1;
-            repair_event_d = 1'b1;
+        soft_d.fail_rows = '0;
+        if (soft_q.rerun) begin
+          soft_d.rerun = 1'b0;
+          if (soft_q.fail_rows != '0) begin
+            soft_d.exhausted[walk_q.mem] = 1'b1;
+            soft_d.repair_event = 1'b1;
           end
         end
         if (repair_due) begin
-          fail_rows_d = fail_rows_q;
-          taken_d = 1'b0;
+          soft_d.fail_rows = soft_q.fail_rows;
+          soft_d.taken = 1'b0;
           state_d = OL_REPAIR;
         end else if (svc_serve && !svc_same_mem) begin
-          svc_return_d = SVC_TO_BOUNDARY;
+          soft_d.svc_return = SVC_TO_BOUNDARY;
           state_d = SV_OPEN;
         end else if (svc_serve && svc_in_window) begin
           state_d = OL_SVC_ROW;
         end else if (svc_serve) begin
-          svc_close_d = 1'b1;
-          reopen_d = !last_window;
+          soft_d.svc_close = 1'b1;
+          walk_d.reopen = !last_window;
           state_d = OL_CLOSE;
         end else if (last_window || abort_now) begin
           state_d = OL_CLOSE;
         end else if (pending_i.power) begin
-          reopen_d = 1'b1;
+          walk_d.reopen = 1'b1;
           state_d = OL_CLOSE;
         end else begin
           state_d = OL_SLIDE;
@@ -421,22 +410,22 @@ module ol_online
       // One failing row per update, lowest first. An abort lets the update in progress finish.
       OL_REPAIR: begin
         if (row_done_i) begin
-          fail_rows_d = fail_rows_q & ~next_row_bit;
+          soft_d.fail_rows = soft_q.fail_rows & ~next_row_bit;
           unique case (row_result_i)
             ROW_TAKEN: begin
-              taken_d = 1'b1;
-              repaired_d[mem_q] = 1'b1;
+              soft_d.taken = 1'b1;
+              soft_d.repaired[walk_q.mem] = 1'b1;
             end
             ROW_NO_FREE, ROW_IN_SPARE: begin
-              exhausted_d[mem_q] = 1'b1;
-              repair_event_d = 1'b1;
+              soft_d.exhausted[walk_q.mem] = 1'b1;
+              soft_d.repair_event = 1'b1;
             end
             default: ;
           endcase
-          if (fail_rows_d == '0 || abort_now) begin
-            fail_rows_d = '0;
-            if (taken_d && !abort_now) begin
-              rerun_d = 1'b1;
+          if (soft_d.fail_rows == '0 || abort_now) begin
+            soft_d.fail_rows = '0;
+            if (soft_d.taken && !abort_now) begin
+              soft_d.rerun = 1'b1;
               state_d = OL_START;
             end else begin
               state_d = OL_BOUNDARY;
@@ -449,7 +438,7 @@ module ol_online
       // slide or close that restores the row finishes the request.
       OL_SVC_ROW: begin
         if (row_done_i) begin
-          svc_inside_d = 1'b1;
+          soft_d.svc_inside = 1'b1;
           state_d = OL_BOUNDARY;
         end
       end
@@ -463,13 +452,13 @@ module ol_online
 
       SV_FENCE: begin
         if (inj_ready_i) begin
-          fence_seen_d = 1'b0;
+          walk_d.fence_seen = 1'b0;
           state_d = SV_WAIT;
         end
       end
 
       SV_WAIT: begin
-        if (fence_seen_q) begin
+        if (walk_q.fence_seen) begin
           state_d = SV_UPDATE;
         end
       end
@@ -489,9 +478,9 @@ module ol_online
       SV_CLOSING: begin
         if (march_credits_home_i) begin
           svc_done_o = 1'b1;
-          unique case (svc_return_q)
+          unique case (soft_q.svc_return)
             SVC_TO_BOUNDARY: state_d = OL_BOUNDARY;
-            SVC_TO_REOPEN: state_d = reopen_q && !abort_now ? OL_REOPEN : OL_VERDICT;
+            SVC_TO_REOPEN: state_d = walk_q.reopen && !abort_now ? OL_REOPEN : OL_VERDICT;
             default: state_d = OL_IDLE;
           endcase
         end
@@ -501,14 +490,14 @@ module ol_online
         if (abort_now) begin
           state_d = OL_CLOSE;
         end else begin
-          alg_d = cfg_i.alg;
-          background_d = cfg_i.background;
-          either_down_d = cfg_i.either_down;
-          soft_d = cfg_i.soft_repair;
+          walk_d.alg = cfg_i.alg;
+          walk_d.background = cfg_i.background;
+          walk_d.either_down = cfg_i.either_down;
+          walk_d.soft_enable = cfg_i.soft_repair;
           if (inj_ready_i) begin
-            svc_landed_d = svc_landed_q | (svc_inside_q & svc_leaving);
-            base_d = base_q + MAX_ADDR_W'(WIN_SLIDE);
-            first_d = 1'b0;
+            soft_d.svc_landed = soft_q.svc_landed | (soft_q.svc_inside & svc_leaving);
+            walk_d.base = walk_q.base + MAX_ADDR_W'(WIN_SLIDE);
+            walk_d.first = 1'b0;
             state_d = OL_START;
           end
         end
@@ -516,8 +505,8 @@ module ol_online
 
       OL_CLOSE: begin
         if (inj_ready_i) begin
-          open_d = 1'b0;
-          svc_landed_d = svc_landed_q | svc_inside_q;
+          walk_d.open = 1'b0;
+          soft_d.svc_landed = soft_q.svc_landed | soft_q.svc_inside;
           state_d = OL_CLOSING;
         end
       end
@@ -525,12 +514,12 @@ module ol_online
       // The close has left the collar queue once its credit is home
       OL_CLOSING: begin
         if (march_credits_home_i) begin
-          if (svc_close_q) begin
-            svc_close_d = 1'b0;
-            svc_return_d = SVC_TO_REOPEN;
+          if (soft_q.svc_close) begin
+            soft_d.svc_close = 1'b0;
+            soft_d.svc_return = SVC_TO_REOPEN;
             state_d = SV_OPEN;
           end else begin
-            state_d = (reopen_q && !abort_now) ? OL_APPLY : OL_VERDICT;
+            state_d = (walk_q.reopen && !abort_now) ? OL_APPLY : OL_VERDICT;
           end
         end
       end
@@ -540,12 +529,12 @@ module ol_online
       end
 
       OL_REOPEN: begin
-        reopen_d = 1'b0;
+        walk_d.reopen = 1'b0;
         if (mem_in_group && !mem_over_budget && !abort_now) begin
-          base_d = base_q + MAX_ADDR_W'(WIN_SLIDE);
+          walk_d.base = walk_q.base + MAX_ADDR_W'(WIN_SLIDE);
           state_d = OL_OPEN;
         end else begin
-          cancel_d = !abort_now;
+          walk_d.cancel = !abort_now;
           state_d = OL_VERDICT;
         end
       end
@@ -554,18 +543,18 @@ module ol_online
         verdict_we_o = mem_mask;
         if (abort_now) begin
           verdict_o = VERDICT_ABORTED;
-        end else if (cancel_q) begin
+        end else if (walk_q.cancel) begin
           verdict_o = VERDICT_CANCELLED;
-        end else if (first_fail_i[mem_q].valid) begin
+        end else if (first_fail_i[walk_q.mem].valid) begin
           verdict_o = VERDICT_FAIL;
-          any_fail_d = 1'b1;
+          walk_d.any_fail = 1'b1;
         end else begin
           verdict_o = VERDICT_PASS;
         end
-        if (abort_now || mem_q == MEM_IDX_W'(NUM_MEMS - 1)) begin
+        if (abort_now || walk_q.mem == MEM_IDX_W'(NUM_MEMS - 1)) begin
           state_d = OL_END;
         end else begin
-          mem_d = mem_q + 1'b1;
+          walk_d.mem = walk_q.mem + 1'b1;
           state_d = OL_SELECT;
         end
       end
@@ -581,26 +570,26 @@ module ol_online
     endcase
 
     // Failing rows of the window under test
-    if (open_q && cmp_i[mem_q].valid && cmp_i[mem_q].fail) begin
-      fail_rows_d = fail_rows_d | fail_row_bit;
+    if (walk_q.open && cmp_i[walk_q.mem].valid && cmp_i[walk_q.mem].fail) begin
+      soft_d.fail_rows = soft_d.fail_rows | fail_row_bit;
     end
 
     // A software repair inside the live window is done once the row is back in service
-    if (svc_landed_q && ((state_q == OL_WAIT && fence_seen_q) ||
+    if (soft_q.svc_landed && ((state_q == OL_WAIT && walk_q.fence_seen) ||
                          (state_q == OL_CLOSING && march_credits_home_i))) begin
       svc_done_o = 1'b1;
-      svc_inside_d = 1'b0;
-      svc_landed_d = 1'b0;
+      soft_d.svc_inside = 1'b0;
+      soft_d.svc_landed = 1'b0;
     end
 
     // The collar queues are flushed by a collar reset, so the walk ends at once and the collar
     // drops its window without a restore.
     if (!mem_rst_ni) begin
-      rerun_d = 1'b0;
-      fail_rows_d = '0;
-      svc_close_d = 1'b0;
-      svc_inside_d = 1'b0;
-      svc_landed_d = 1'b0;
+      soft_d.rerun = 1'b0;
+      soft_d.fail_rows = '0;
+      soft_d.svc_close = 1'b0;
+      soft_d.svc_inside = 1'b0;
+      soft_d.svc_landed = 1'b0;
       svc_done_o = svc_state;
     end
     if (!mem_rst_ni && state_q != OL_IDLE) begin
@@ -609,7 +598,7 @@ module ol_online
         verdict_o = VERDICT_ABORTED;
       end
       done_o = 1'b0;
-      open_d = 1'b0;
+      walk_d.open = 1'b0;
       state_d = OL_IDLE;
     end
   end
@@ -617,56 +606,12 @@ module ol_online
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= OL_IDLE;
-      mem_q <= '0;
-      base_q <= '0;
-      first_q <= 1'b0;
-      open_q <= 1'b0;
-      fence_seen_q <= 1'b0;
-      abort_q <= 1'b0;
-      cancel_q <= 1'b0;
-      reopen_q <= 1'b0;
-      any_fail_q <= 1'b0;
-      alg_q <= ALG_ROM;
-      background_q <= BG_SOLID;
-      either_down_q <= 1'b0;
-      log_q <= 1'b0;
-      soft_q <= 1'b0;
-      fail_rows_q <= '0;
-      rerun_q <= 1'b0;
-      taken_q <= 1'b0;
-      repaired_q <= '0;
-      exhausted_q <= '0;
-      repair_event_q <= 1'b0;
-      svc_return_q <= SVC_TO_IDLE;
-      svc_close_q <= 1'b0;
-      svc_inside_q <= 1'b0;
-      svc_landed_q <= 1'b0;
+      walk_q <= '0;
+      soft_q <= '0;
     end else begin
       state_q <= state_d;
-      mem_q <= mem_d;
-      base_q <= base_d;
-      first_q <= first_d;
-      open_q <= open_d;
-      fence_seen_q <= fence_seen_d;
-      abort_q <= abort_d;
-      cancel_q <= cancel_d;
-      reopen_q <= reopen_d;
-      any_fail_q <= any_fail_d;
-      alg_q <= alg_d;
-      background_q <= background_d;
-      either_down_q <= either_down_d;
-      log_q <= log_d;
+      walk_q <= walk_d;
       soft_q <= soft_d;
-      fail_rows_q <= fail_rows_d;
-      rerun_q <= rerun_d;
-      taken_q <= taken_d;
-      repaired_q <= repaired_d;
-      exhausted_q <= exhausted_d;
-      repair_event_q <= repair_event_d;
-      svc_return_q <= svc_return_d;
-      svc_close_q <= svc_close_d;
-      svc_inside_q <= svc_inside_d;
-      svc_landed_q <= svc_landed_d;
     end
   end
 
@@ -674,20 +619,20 @@ module ol_online
   always_comb begin
     march_run_o = '0;
     march_run_o.mask = mem_mask;
-    march_run_o.base_index = base_q;
-    march_run_o.last_index = base_q + WIN_SPAN;
-    march_run_o.alg = alg_q;
-    march_run_o.background = background_q;
-    march_run_o.either_down = either_down_q;
+    march_run_o.base_index = walk_q.base;
+    march_run_o.last_index = walk_q.base + WIN_SPAN;
+    march_run_o.alg = walk_q.alg;
+    march_run_o.background = walk_q.background;
+    march_run_o.either_down = walk_q.either_down;
     march_run_o.addr_mode = ADDR_COL_FAST;
-    march_run_o.log = log_q;
+    march_run_o.log = walk_q.log;
   end
 
   assign march_start_o = (state_q == OL_START) && !abort_now && mem_rst_ni;
   assign march_abort_o = ((state_q == OL_RUN) && abort_now) || (!mem_rst_ni && march_busy_i);
 
   // The first window of a memory clears its first-fail record, later windows and reruns keep it
-  assign run_start_o = march_start_o && first_q && !rerun_q;
+  assign run_start_o = march_start_o && walk_q.first && !soft_q.rerun;
   assign run_mask_o = run_start_o ? mem_mask : '0;
 
   always_comb begin
@@ -700,14 +645,14 @@ module ol_online
   // A repair window with no run leaves the walk idle
   logic walk_active;
 
-  assign walk_active = state_q != OL_IDLE && !(svc_state && svc_return_q == SVC_TO_IDLE);
+  assign walk_active = state_q != OL_IDLE && !(svc_state && soft_q.svc_return == SVC_TO_IDLE);
   assign busy_o = walk_active;
-  assign fail_o = done_o && any_fail_q;
+  assign fail_o = done_o && walk_q.any_fail;
   assign window_mem_o = (!walk_active || state_q inside {OL_SELECT, OL_END}) ? '0 : mem_mask;
-  assign svc_active_o = svc_state || svc_close_q || svc_inside_q || state_q == OL_SVC_ROW;
-  assign soft_repaired_o = repaired_q;
-  assign soft_exhausted_o = exhausted_q;
-  assign repair_event_o = repair_event_q;
+  assign svc_active_o = svc_state || soft_q.svc_close || soft_q.svc_inside || state_q == OL_SVC_ROW;
+  assign soft_repaired_o = soft_q.repaired;
+  assign soft_exhausted_o = soft_q.exhausted;
+  assign repair_event_o = soft_q.repair_event;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.addr_mode, cfg_i.retention_delay, op_i, pending_i.alg,
@@ -720,50 +665,50 @@ module ol_online
   assign inj_issue = inj_valid_o && inj_ready_i;
   assign indexed_op = op_i.valid && (op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW});
 
-  `OL_ASSERT(a_open_once, inj_issue && inj_op_o.kind == OP_WIN_OPEN |-> !open_q, clk_i, rst_ni)
+  `OL_ASSERT(a_open_once, inj_issue && inj_op_o.kind == OP_WIN_OPEN |-> !walk_q.open, clk_i, rst_ni)
   `OL_ASSERT(a_cmd_in_window, inj_issue && !svc_state &&
-             inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE, OP_FENCE} |-> open_q, clk_i, rst_ni)
+             inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE, OP_FENCE} |-> walk_q.open, clk_i, rst_ni)
   `OL_ASSERT(a_slide_after_fence, inj_issue && !svc_state &&
              inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE} |->
-             fence_seen_q && resp_idle_i[mem_q], clk_i, rst_ni)
+             walk_q.fence_seen && resp_idle_i[walk_q.mem], clk_i, rst_ni)
   `OL_ASSERT(a_inject_idle, inj_valid_o |-> !march_busy_i, clk_i, rst_ni)
   `OL_ASSERT(a_ops_one_mem, busy_o && op_i.valid |-> op_i.mask == mem_mask || op_i.mask == svc_mask,
              clk_i, rst_ni)
   `OL_ASSERT(a_ops_in_window,
-             busy_o && indexed_op |-> op_i.index >= base_q && op_i.index <= base_q + WIN_SPAN,
+             busy_o && indexed_op |-> op_i.index >= walk_q.base && op_i.index <= walk_q.base + WIN_SPAN,
              clk_i, rst_ni)
   `OL_ASSERT(a_start_range,
-             march_start_o |-> march_run_o.last_index <= (last_base(mem_q) | WIN_SPAN) &&
+             march_start_o |-> march_run_o.last_index <= (last_base(walk_q.mem) | WIN_SPAN) &&
              march_run_o.last_index == march_run_o.base_index + WIN_SPAN, clk_i, rst_ni)
-  `OL_ASSERT(a_start_open, march_start_o |-> open_q && !march_busy_i, clk_i, rst_ni)
-  `OL_ASSERT(a_mem_used, busy_o |-> MEMS_USED[mem_q], clk_i, rst_ni)
-  `OL_ASSERT(a_window_in_service, open_q |-> in_service_i[mem_q], clk_i, rst_ni)
+  `OL_ASSERT(a_start_open, march_start_o |-> walk_q.open && !march_busy_i, clk_i, rst_ni)
+  `OL_ASSERT(a_mem_used, busy_o |-> MEMS_USED[walk_q.mem], clk_i, rst_ni)
+  `OL_ASSERT(a_window_in_service, walk_q.open |-> in_service_i[walk_q.mem], clk_i, rst_ni)
   `OL_ASSERT(a_done_pulse, done_o |=> !done_o, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_state, state_q, clk_i, rst_ni)
   `OL_COVER(c_slide, inj_issue && inj_op_o.kind == OP_WIN_SLIDE, clk_i, rst_ni)
   `OL_COVER(c_abort_window, state_q == OL_RUN && abort_now, clk_i, rst_ni)
-  `OL_ASSERT(a_power_closed, apply_o.power |-> !open_q && march_credits_home_i, clk_i, rst_ni)
+  `OL_ASSERT(a_power_closed, apply_o.power |-> !walk_q.open && march_credits_home_i, clk_i, rst_ni)
   `OL_COVER(c_reopen, state_q == OL_REOPEN && mem_in_group && !mem_over_budget, clk_i, rst_ni)
   `OL_COVER(c_cancel, state_q == OL_REOPEN && !(mem_in_group && !mem_over_budget), clk_i, rst_ni)
 
   // Soft repair and repair windows
-  `OL_ASSERT(a_repair_boundary, state_q == OL_REPAIR |-> open_q && !march_busy_i &&
-             resp_idle_i[mem_q], clk_i, rst_ni)
-  `OL_ASSERT(a_repair_rows, state_q == OL_REPAIR |-> fail_rows_q != '0, clk_i, rst_ni)
-  `OL_ASSERT(a_rerun_after_update, march_start_o && rerun_q |-> $past(row_done_i), clk_i, rst_ni)
+  `OL_ASSERT(a_repair_boundary, state_q == OL_REPAIR |-> walk_q.open && !march_busy_i &&
+             resp_idle_i[walk_q.mem], clk_i, rst_ni)
+  `OL_ASSERT(a_repair_rows, state_q == OL_REPAIR |-> soft_q.fail_rows != '0, clk_i, rst_ni)
+  `OL_ASSERT(a_rerun_after_update, march_start_o && soft_q.rerun |-> $past(row_done_i), clk_i, rst_ni)
   `OL_ASSERT(a_close_after_update, inj_issue && inj_op_o.kind == OP_WIN_CLOSE && !svc_state |->
              state_q != OL_REPAIR && !row_req_o.valid, clk_i, rst_ni)
-  `OL_ASSERT(a_svc_update_redirected, state_q == SV_UPDATE |-> fence_seen_q, clk_i, rst_ni)
-  `OL_ASSERT(a_svc_inside_open, state_q == OL_SVC_ROW |-> open_q && svc_in_window, clk_i, rst_ni)
+  `OL_ASSERT(a_svc_update_redirected, state_q == SV_UPDATE |-> walk_q.fence_seen, clk_i, rst_ni)
+  `OL_ASSERT(a_svc_inside_open, state_q == OL_SVC_ROW |-> walk_q.open && svc_in_window, clk_i, rst_ni)
   `OL_ASSERT(a_row_req_reset, !mem_rst_ni |=> !row_req_o.valid, clk_i, rst_ni)
-  `OL_ASSERT(a_svc_alone, svc_state && svc_return_q == SVC_TO_IDLE |-> !march_busy_i, clk_i,
+  `OL_ASSERT(a_svc_alone, svc_state && soft_q.svc_return == SVC_TO_IDLE |-> !march_busy_i, clk_i,
              rst_ni)
   `OL_COVER(c_soft_taken, row_done_i && state_q == OL_REPAIR && row_result_i == ROW_TAKEN, clk_i,
             rst_ni)
-  `OL_COVER(c_soft_two_rows, state_q == OL_REPAIR && !$onehot(fail_rows_q), clk_i, rst_ni)
-  `OL_COVER(c_rerun_fail, state_q == OL_BOUNDARY && rerun_q && fail_rows_q != '0, clk_i, rst_ni)
-  `OL_COVER(c_svc_other, svc_state && svc_return_q == SVC_TO_BOUNDARY, clk_i, rst_ni)
-  `OL_COVER(c_svc_reopen, svc_state && svc_return_q == SVC_TO_REOPEN, clk_i, rst_ni)
+  `OL_COVER(c_soft_two_rows, state_q == OL_REPAIR && !$onehot(soft_q.fail_rows), clk_i, rst_ni)
+  `OL_COVER(c_rerun_fail, state_q == OL_BOUNDARY && soft_q.rerun && soft_q.fail_rows != '0, clk_i, rst_ni)
+  `OL_COVER(c_svc_other, svc_state && soft_q.svc_return == SVC_TO_BOUNDARY, clk_i, rst_ni)
+  `OL_COVER(c_svc_reopen, svc_state && soft_q.svc_return == SVC_TO_REOPEN, clk_i, rst_ni)
   `OL_COVER(c_svc_inside, state_q == OL_SVC_ROW && row_done_i, clk_i, rst_ni)
 
 endmodule
