@@ -80,8 +80,10 @@ scheduler then waits until every collar reports ``test_idle`` before it starts a
 
 The collar side of the scheduler (the collar status view, this count, the readiness, the memory
 state for ``MEM_STATUS`` and the registered collar controls) sits in ``ol_sched_collars``, and
-the pending run requests of ``CMD`` writes sit in ``ol_sched_requests``, so ``ol_sched`` itself
-holds the choice of run and the batch sequence.
+the pending run requests of ``CMD`` writes sit in ``ol_sched_requests``. ``ol_sched_results``
+holds the verdicts, which the batch steps write through masks by kind (clear, skipped,
+cancelled, aborted, judged) and the walk through its own write port, and the BIRA bookkeeping.
+``ol_sched`` itself holds the choice of run and the batch sequence.
 
 After a controller reset ``ol_repair`` has an empty image. As soon as it is idle and no collar
 waits for a boot load, it runs a scan: one capture and one rotation with no target, which fills
@@ -215,7 +217,8 @@ for the load to complete. A collar reset is the only event that drops the load r
 as it cancels a boot load. The scheduler then leaves the run at once, so a search may still be
 running when it is idle again, and it starts no production run while ``busy_o`` is high.
 
-The scheduler keeps an analysed bit and the latched overflow flag per memory for ``MEM_STATUS``.
+The scheduler keeps an analysed bit and the latched overflow flag per memory for ``MEM_STATUS``, in
+``ol_sched_results`` together with the verdicts and the load mask.
 The repairable bit is ``repairable_o`` of ``ol_bira`` gated with the analysed bit. The analysed
 bits of a group clear in ``ST_START`` of a BIRA run and are set for a batch after its load, or
 after its analysis when nothing is loaded, so an aborted or reset batch shows no result.

@@ -472,7 +472,7 @@ module ol_sched
           run_d.hold = 1'b0;
           state_d = ST_DRAIN;
         end else if (run_q.march_ended) begin
-          run_d.hold  = 1'b0;
+          run_d.hold = 1'b0;
           state_d = ST_DRAIN;
         end else if (march_at_boundary_i) begin
           state_d = ST_APPLY;
