@@ -73,6 +73,23 @@ entries by operation and then by memory.
    * - ``olm_reg(name)``
      - A register address by its header name without ``OL_REG_``. Indexed registers are written
        ``MEM_CFG(3)`` or ``MEM_CFG[3]``. An unknown name gives ``0xFFFFFFFF``.
+   * - ``olm_run_infield(mem, alg, background, either_down)``
+     - One in-field walk over a memory, without soft repair.
+   * - ``olm_run_infield_soft(mem, alg, background, either_down, enable)``
+     - The same walk with soft repair when ``enable`` is 1, changing the model's repair register.
+   * - ``olm_soft_status``, ``olm_soft_count``, ``olm_soft_row``, ``olm_soft_entry``,
+       ``olm_soft_reruns``, ``olm_soft_rerun_fails``
+     - The soft repair of a memory's last walk: ``MEM_STATUS`` bits 14 and 15, the rows taken in
+       order with their entries, and the reruns and how many of them failed.
+   * - ``olm_repair_word(mem, index)``
+     - The model's repair register as ``REPAIR_W0`` (index 0) or ``REPAIR_W1`` shows it.
+   * - ``olm_sw_repair_free(mem, row)``
+     - A free-row software repair of a memory in service. Returns the entry taken, -1 when both
+       are in use, or -2 when an enabled entry already names the row.
+   * - ``olm_fault_word(mem, addr)``
+     - 1 when a fault sits on the word's array cells or on the spare cells it maps to now.
+   * - ``olm_set_infield_log(enable)``
+     - Later walks append their failing compares to the fail log, which they do not clear.
    * - ``olm_select(index)``
      - Switch to the model state of instance 0 to 3 of the chain testbench. Every state holds
        all of the above. State 0 is the one in use at start, and a state selected for the first
@@ -80,6 +97,29 @@ entries by operation and then by memory.
 
 A bad argument also prints a line starting with ``error:`` on the standard error, which the test
 runner counts as a failure.
+
+In-field walks
+~~~~~~~~~~~~~~
+
+A walk saves the words that enter each window, runs every element over the window's eight words
+and restores the words that leave it, all at transaction level. With soft repair, a window whose
+compares failed handles its failing rows in ascending order. A row that an enabled entry already
+names, or a row with no free entry left, marks the memory exhausted. Otherwise the lowest free
+entry takes the row. If the window took a spare, its elements run once more, and any fail of that
+rerun marks the memory exhausted too. The restore then writes the saved words through the new
+mapping, so they land in the spare row. A free-row software repair does the same for one row:
+it reads the row's words through the old mapping and writes them back through the new one, which
+is what the repair window does and what the slide or close does when the row sits in the live
+window.
+
+Functional reads are predicted from the same arrays. The testbench applies every accepted
+functional write with ``olm_write`` and compares every accepted read with ``olm_read``, bit by
+bit where the word's last write is known. The model runs a whole walk at once when the testbench
+starts it, so a word that a repair moves between two differently faulty places can read its old
+value until the hardware has moved it. The testbench takes a snapshot of every word before the
+prediction, and a word whose predicted value differs afterwards may read the old value until the
+new one has been seen once. Random writes keep off such words and off every word that
+``olm_fault_word`` names while a run can move them, so the expected values stay exact.
 
 The fail map of a memory collects, per row, the bits that failed in its last run. The exhaustive
 search tries no spare I/O and then every bit in ascending order, and takes the first choice that
@@ -337,6 +377,24 @@ background and column-fast addressing on a zero preload.
    * - ``bira.faults``
      - a two-bit word, bit 17 failing in four rows and one more single-bit fail
      - repairable with rows 0x010 and 0x1FC and the spare I/O on bit 17
+   * - ``soft_two_rows.faults``
+     - a state coupling in row 0x080 and a stuck-at in row 0x297
+     - 2, 0, 0x201, and in-field soft repair takes both spares
+   * - ``soft_spare_fail.faults``
+     - a stuck-at in row 0x297 and one in spare row 0
+     - 1, 0, 0xA5C, and the in-field rerun fails on the spare
+   * - ``soft_two_in_window.faults``
+     - stuck-at cells in rows 0, 1 and 2
+     - 1, 0, 0x001, two spares in the first window and none left for row 2
+   * - ``soft_first_window.faults``
+     - a stuck-at in row 1
+     - 1, 0, 0x005, in the first in-field window
+   * - ``window_edge.faults``
+     - a falling write at 0x400 sets bit 5 at 0x403
+     - 5, 0, 0x403, the last read of the in-field window at 0x3FC
+   * - ``fifo_fill.faults``
+     - bit 0 stuck at 1 in the eight words from 0x010
+     - 1, 0, 0x010, and 48 failing compares in-field
 
 March C- writes 0 over a 0 only in its first element, and only where the preload or an earlier
 run left a 0. The w0 write disturb is therefore caught on a zero preload or from the second run
@@ -352,7 +410,11 @@ specification and the March algorithm article: the ROM words, register addresses
 parity, every fault kind under March C- and under a read-write-read RAM program, backgrounds,
 row-fast order, the signature, repair and faults in the spares, retention pauses, the order of
 effects within one write, the fault-list checks, the exhaustive search on hand-made maps and the
-separation of the instance states. It also runs every case file. It is built with any C99 compiler and takes the case folder as its
+separation of the instance states. The in-field cases cover the spare taken per failing row, two
+rows in one window, both entries in use, a fail in a spare row in use, a failing rerun, the
+window-edge fault, the retention program in a window and free-row software repair, each with the
+repair words and the functional values before and after. It also runs every case file. It is
+built with any C99 compiler and takes the case folder as its
 argument, for example:
 
 .. code-block:: sh
@@ -368,14 +430,14 @@ Verilator 5.
 What is not built yet
 ---------------------
 
-The model covers offline runs of one batch, the fail log, the signature, the fault kinds above,
-repair, fuse words and the exhaustive BIRA search. It does not yet model the following, and tests
+The model covers offline runs of one batch, in-field walks with soft repair, free-row software
+repair, the fail log, the signature, the fault kinds above, repair, fuse words and the exhaustive
+BIRA search. It does not yet model the following, and tests
 that need them take their expected values from elsewhere or wait:
 
 - the block's own redundancy analysis (must-repair rules and the four-entry table) and the
   repair register it loads,
 - the boot run that reloads repair from the fuse box, with ``FUSE_ERR`` for bad records,
-- in-field window runs and the functional read values during them,
 - batch formation under the power budget, and the skipped, cancelled and aborted verdicts, which
   the testbench derives from the registers it wrote.
 
@@ -656,7 +718,10 @@ to the top-level testbench as follows.
 .. code-block:: systemverilog
 
    bind ol_resp ol_resp_check #(.MEM_INDEX(MEM_INDEX), .GEOM(GEOM)) u_formal_check (
-       .queue_count_i(count_q), .track_i(1'b1), .*);
+       .queue_count_i(queue_count), .track_i(1'b1), .*);
+
+The ``ol_bira`` checker is the exception. It reads the capture slices inside the unit, and its
+invariants run in simulation as the unit's own assertions of the same names.
 
 Properties about one op or entry among many follow a single one, picked by a free input
 (``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
@@ -697,7 +762,12 @@ and the invariant must follow it.
        side of the stages, and none during resync. No window command is sent.
    * - ``ol_rst_ctrl``
      - both reset inputs change at any time, and the clock is free
-     - Both inputs low at the start.
+     - Both inputs low at the start. No input changes in the solver step of a rising clock
+       edge, as setup and hold would have it.
+   * - ``ol_bira``
+     - ``NUM_MEMS`` = 2, 256 words of 8 bits, 2 column bits (64 rows)
+     - Memories that are not built compare nothing. Compares, run starts and analysis requests
+       are otherwise free.
 
 The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
 a last bit still run to element 15.
@@ -784,9 +854,10 @@ by side and took under a minute.
      -
      - Hold and pause timing
    * - Every expectation is taken by exactly one beat in order, one compare comes per read
-       beat with the fields and expected word of its own op, and the signature folds the raw
-       reads in order (``a_queue_count``, ``a_compare_count``, ``a_idle``,
-       ``a_tracked_compare``, ``a_misr*``)
+       beat with the fields and expected word of its own op (retention mark included), a fence
+       beat pulses ``fence_o`` once, and the signature folds the raw reads in order
+       (``a_queue_count``, ``a_compare_count``, ``a_idle``, ``a_tracked_compare``, ``a_fence``,
+       ``a_misr*``)
      - ``ol_resp``
      - prove (k-induction, depth 4)
      - pass
@@ -814,13 +885,33 @@ by side and took under a minute.
      - ``ol_rst_ctrl``
      - prove (PDR, asynchronous inputs)
      - pass
-     - 1 s
-     - The latencies in edges. Metastability.
-   * - Every cover statement of a checker is reached (``*_cover.sby``)
-     - all six
-     - cover (depth 20 to 30)
+     - 2 s
+     - Metastability, and pulses shorter than a flop can take, which a model without delays
+       cannot show.
+   * - Both inputs low, also between two edges, find both internal resets asserted and both
+       sides isolated at the next edge (``a_powerup_at_once``). Each internal reset is released
+       at the third edge after its input rises and never earlier, power-up included
+       (``a_*_release_not_early``, ``a_*_release_due``)
+     - ``ol_rst_ctrl``
+     - prove (PDR, asynchronous inputs)
      - pass
-     - 1 to 12 s
+     - 2 s
+     - The assertion at the fourth edge.
+   * - The capture table never holds a row twice or a must row, no bit in more than two of its
+       rows, and no entry on the forced I/O bit. The must rows fill in order, differ, and
+       overflow only when both are taken (``a_row_once``, ``a_row_not_must``,
+       ``a_bit_two_rows``, ``a_forced_purged``, ``a_must_order``, ``a_must_distinct``,
+       ``a_must_over_full``)
+     - ``ol_bira``
+     - prove (k-induction, depth 3)
+     - pass
+     - 22 to 47 s, on a loaded machine
+     - The search and its verdicts. Other geometries.
+   * - Every cover statement of a checker is reached (``*_cover.sby``)
+     - all seven
+     - cover (depth 12 to 30)
+     - pass
+     - 1 to 12 s, ``ol_bira`` 18 to 37 s on a loaded machine
      -
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
@@ -885,6 +976,18 @@ counterexample.
      - ``a_*_iso_first``
    * - ``ol_rst_ctrl`` drops isolation together with the release
      - ``a_*_release_first``
+   * - ``ol_rst_ctrl`` takes its request from the first synchronizer flop
+     - ``a_ctrl_release_not_early``
+   * - ``ol_rst_ctrl`` holds a side in reset one edge longer while the other side enters reset
+     - ``a_ctrl_release_due``
+   * - ``ol_bira`` inserts a second bit of a table row as a new entry
+     - ``a_row_not_must``
+   * - ``ol_bira`` keeps the table entry of a row that becomes a must row
+     - ``a_row_not_must``
+   * - ``ol_bira`` never finds two table rows on one bit
+     - ``a_bit_two_rows``
+   * - ``ol_bira`` keeps the entries of the bit it forces onto the spare I/O
+     - ``a_forced_purged``
 
 Test plan
 ---------
@@ -913,7 +1016,8 @@ are checked after every run, and the records through the ``MEM_SEL`` view.
 These checks run in every test:
 
 - A scoreboard per memory keeps its own copy of every functional write with its bit mask, and
-  checks every accepted read against it. Bits written by the test side stay marked until
+  checks every accepted read against it. The soft repair and window tests check their in-field
+  memories against the reference model instead (see "In-field walks"). Bits written by the test side stay marked until
   ``RELEASE``, and an accepted read of such a bit fails. Words behind a spare that was never
   written, and all words after a collar reset, are unknown and not compared.
 - In service every accepted transfer must reach the macro in its own cycle, and a macro access
@@ -1225,6 +1329,196 @@ fixed.
      - Byte-strobed writes to ``MISR_EXP_LO`` and ``MISR_EXP_HI`` merge as the strobes select, and
        leave other memories' values alone.
      - passing
+   * - ``infield_soft_repair``
+     - 1, 16
+     - ``soft_two_rows`` on memory 0 under 50% random load with soft repair on. Rows 0x080 and
+       0x297 take entries 0 and 1, two reruns add 80 operations each, fail verdict with the
+       model's record, soft-repaired bit, no repair interrupt, ``REPAIR_W0``/``W1`` and repair
+       outputs as the model gives, every functional read as the model predicts. A second walk
+       passes and takes no spare. Prints the run time and the longest wait.
+     - passing (191,855 cycles at 1, 193,941 at 16, longest wait 2)
+   * - ``infield_soft_repair_exhausted``
+     - 1, 16
+     - Both entries fuse-loaded on other rows, then ``sa1``: exhausted bit, repair interrupt and
+       output, fail verdict, repair unchanged and no rerun.
+     - passing
+   * - ``infield_soft_repair_spare_fail``
+     - 1, 16
+     - ``soft_spare_fail``: row 0x297 takes the defective spare row 0, the rerun fails, both soft
+       bits and the interrupt are set, entry 1 stays free, and reads of the row return what the
+       defective spare holds.
+     - passing
+   * - ``infield_soft_repair_in_spare``
+     - 1, 16
+     - A fuse repair of row 0x010 in entry 0 onto the defective spare row 0 of ``spare_row``. The
+       window fails in the spare, which sets the exhausted bit and the repair interrupt, takes
+       no spare and runs no rerun.
+     - passing
+   * - ``infield_soft_repair_after_rst``
+     - 1, 16
+     - A fuse repair in entry 0, ``rst_ni`` alone, then ``sa1`` with soft repair. ``REPAIR_W0``
+       shows the fuse repair again after resynchronization, and the soft repair takes entry 1
+       while entry 0 stays.
+     - passing
+   * - ``infield_window_edge_soft_repair``
+     - 1, 16
+     - ``window_edge``, ascending: the fault is seen only by the last read of the window at
+       0x3FC. Row 0x100 is repaired before the slide, and its reads return the functional data.
+     - passing
+   * - ``infield_abort_during_repair``
+     - 1, 16
+     - ``soft_first_window``. An undisturbed walk measures the time from the first window's last
+       operation to the update on the repair outputs. Four more walks are aborted between 10
+       cycles after that operation and 2 cycles after the update time. The update still lands,
+       no test write reaches the row before it, the verdict is aborted with the record kept, and
+       the row reads back correctly from the spare.
+     - passing
+   * - ``infield_mem_rst_during_repair``
+     - 1, 16
+     - Same fault and timing, with ``mem_rst_ni`` alone for one to three cycles instead of the
+       abort. Aborted verdict, repair outputs and ``REPAIR_W0``/``W1`` equal the fuse image after
+       the boot, no ``FUSE_ERR``, and no test operation after the reset.
+     - passing
+   * - ``boot_during_soft_repair``
+     - 1, 16
+     - As ``infield_mem_rst_during_repair`` with a fuse record holding entry 1 and the spare I/O,
+       so the boot load that follows the collar reset has something to restore. A last walk
+       then takes entry 0.
+     - passing
+   * - ``sw_repair_in_service``
+     - 1, 16
+     - Free-row software repairs of memory 0 under traffic: with no run (exactly one save and one
+       restore per word of the row), during a walk on memory 3 (sixteen-memory build), and
+       during a walk on memory 0 on a row outside the live window (in the sixteen-memory build
+       both entries are in use by then, so it is refused with the repair interrupt). Status, repair outputs, ``REPAIR_W0``/``W1`` and every read against the model.
+     - passing
+   * - ``sw_repair_live_window``
+     - 1, 16
+     - A free-row repair of a row that the live window holds. It is done, the walk runs exactly
+       its own operations with no repair window and no rerun, passes, and the row reads back
+       from the spare.
+     - passing
+   * - ``infield_rst_during_save``
+     - 1, 16
+     - ``rst_ni`` alone for one cycle at each offset 0 to 11 from the first save read, under
+       functional requests to the first window's words. No test operation after the reset, the
+       memory in service, and every read, including the window words, against the model.
+     - passing
+   * - ``infield_mem_rst_mid_window``
+     - 1, 16
+     - ``mem_rst_ni`` alone for one cycle inside the first windows of memory 0 (two stages each
+       way). Aborted verdict, no test operation after the internal reset, window words written
+       and read back, and a new walk as the model predicts with exactly its operations.
+     - passing
+   * - ``infield_busy_abort``
+     - 1, 16
+     - A functional request in every cycle on the window's memory, then an abort, and in a
+       second walk ``rst_ni`` alone. The restore still reaches the macro by stealing cycles, the
+       test side then goes quiet, no request waits more than four cycles, and every read matches
+       the model.
+     - passing
+   * - ``infield_restore_collision``
+     - 1, 16
+     - 70% load, 60% writes, with the hot words following the live window. Counts functional
+       writes within one cycle of a restore write of the same word (at least one needed), and
+       checks every read against the model. With the solid background a test write of any data
+       other than all zeros or all ones is a restore.
+     - passing
+   * - ``infield_rowfast_commit``
+     - 1, 16
+     - A row-fast ``MODE`` commit during a column-fast walk: the run group is pending, the walk
+       runs exactly its operations inside a window that moves up column-fast, and so does the
+       next walk.
+     - passing
+   * - ``infield_abort_fifo_full``
+     - 1, 16
+     - ``fifo_fill`` with fail logging and nobody popping: the FIFO fills to 16 in the window at
+       0x010 and the walk waits. The abort closes the window within 4,000 cycles. Aborted verdict
+       with the record kept, no test operation after it, and the 16 entries are the model's first
+       16.
+     - passing
+   * - ``infield_retention_select``
+     - 1, 16
+     - ``ALG.select = 3`` with ``RET_DELAY`` above 40,000, soft repair on, ``retention`` and
+       ``sa1``. Each window runs w0, r0, w1, r1 without a pause, so the retention faults stay
+       hidden, ``sa1`` fails at element 1 and row 0x297 is repaired with one rerun of 32
+       operations, within 220,000 cycles. The two words of the retention list are not compared,
+       because the macro model lets their cells decay with time.
+     - passing
+   * - ``infield_cm_time_soft``, ``infield_cm_time_soft_repair``
+     - 1, 16
+     - ``infield_cm_time`` with soft repair on, fault-free and with ``sa1`` (one repaired row and
+       one rerun). Within 220,000 cycles and a wait of four. The runs print ``MEASURED
+       infield_cm_soft_cycles=N max_wait=W repaired_rows=R``.
+     - passing (fault-free 191,258 at 1 and 191,726 at 16, one row 192,455 and 192,535, longest
+       wait 1)
+   * - ``infield_soft_repair_column_time``
+     - 1, 16
+     - Bit 9 of column 1 stuck in every fourth row of memory 0 (256 faults, written by the test),
+       soft repair on, 50% load. Both spares go in the first windows, every later failing
+       window finds no free entry, and the walk stays within 220,000 cycles and a wait of four.
+       Prints ``MEASURED infield_soft_column_cycles=N max_wait=W``.
+     - passing (193,262 cycles at 1, 194,394 at 16, longest wait 1)
+   * - ``infield_sw_repair_staying_row``
+     - 1, 16
+     - A free-row request issued when the walk saves the row as entering words, then an abort
+       once the next window saves. The request is done with entry 0, the row is restored once
+       (no second repair window), and it reads back from the spare.
+     - passing
+   * - ``infield_sw_repair_after_boundary``
+     - 1, 16
+     - A request for row 0x010 of memory 0 just after the slide from the window at 0x040 has
+       restored it. It runs as a row outside the window, with one repair window, and every read
+       of 0x040 to 0x043 matches the model.
+     - passing
+   * - ``infield_dirty_member``
+     - 1, 16
+     - A production run leaves memory 1 dirty (0 in the one-memory build), and an in-field run
+       covers its group (with memory 3 in the sixteen-memory build). The walk passes over the
+       dirty member with no test operation and the verdict none, and tests memory 3 as the
+       model predicts.
+     - passing
+   * - ``sw_repair_release_busy``
+     - 1, 16
+     - A dirty memory with a fuse repair of row 0x010 in entry 0. ``SW_REPAIR`` clears the entry
+       and the ``RELEASE`` right after it is refused with ``pslverr_o``. Once done, the outputs
+       and ``REPAIR_W0``/``W1`` show no row, the memory is still dirty, and after ``RELEASE`` a
+       rewritten word of the row reads back.
+     - passing
+   * - ``sw_repair_over_budget``
+     - 1, 16
+     - A free-row request for a memory of weight 8 under a budget of 4 is refused with no test
+       operation. With a budget of 8 the same kind of request runs its repair window.
+     - passing
+   * - ``sw_repair_row_range``
+     - 1, 16
+     - Free-row requests for the first row beyond the memory and a random one above it are
+       refused without the repair interrupt and without a test operation. Entry 0 of a dirty
+       memory beyond its rows is refused too. Outputs, ``REPAIR_W0``/``W1`` and traffic on row 0
+       stay unchanged.
+     - passing
+   * - ``infield_rerun_ucode_write``
+     - 1, 16
+     - ``soft_first_window`` from microcode bank 0, with an ``ALG`` commit to bank 1 (the same
+       program) during the first window. A write to ``UCODE0[0]`` during the repair is refused,
+       and the rerun passes.
+     - passing
+   * - ``infield_soft_repair_commit``
+     - 1, 16
+     - A commit that clears ``SOFT_REPAIR`` during the failing first window. The window still
+       repairs its row, as ``SOFT_REPAIR`` stood at its open.
+     - passing
+   * - ``sw_repair_rst_ctrl``
+     - 1, 16
+     - ``rst_ni`` at six offsets across a free-row repair window under traffic. The status reads
+       idle after the reset, the repair outputs show the row either written or not, and
+       ``REPAIR_W0``/``W1`` agree after the refresh. Every read matches the model.
+     - passing
+   * - ``infield_memrst_row_repair``
+     - 1, 16
+     - As ``infield_mem_rst_during_repair`` with a fuse repair in entry 0, so the soft repair
+       goes to entry 1 and the reset meets a rotation of a non-empty image.
+     - passing
    * - ``chain_idcode``
      - ``tb_chain``
      - After power-up, the four IDCODEs in one 128-bit scan, each with its own strap, followed by
@@ -1372,44 +1666,10 @@ target alone would not have caught it.
      - 1,245
      - 100%
 
-Planned tests
-~~~~~~~~~~~~~
+Not covered yet
+~~~~~~~~~~~~~~~
 
-Most of these need features that the specification describes and that are not built yet: soft
-repair in operation and the repair window for a memory in service. The in-field tests that need
-neither are planned cases that the in-field tests above do not yet reach.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Case
-   * - ``infield_soft_repair_after_rst``
-     - A fuse repair in a collar, ``rst_ni`` alone, then a window fail with soft repair: the
-       free entry is taken from the collar's own register and the fuse repair stays.
-   * - ``infield_rowfast_commit``
-     - A commit of row-fast addressing during an in-field run changes nothing until the next
-       run, and every window saves and restores the words it tests.
-   * - ``infield_window_edge_soft_repair``
-     - A coupling fault seen only by a window's last read: the slide waits for the fence and the
-       compare, and the row is repaired before it returns to service.
-   * - ``infield_restore_collision``
-     - A functional write to a window word in the cycle of its restore write: the read after it
-       returns the write.
-   * - ``infield_abort_fifo_full``
-     - An in-field abort while the window's reads wait for a full fail FIFO that nobody pops.
-   * - ``infield_busy_abort``
-     - A functional request in every cycle to a memory with a live window, then an abort: the
-       restore steals its cycles and the abort completes.
-   * - ``infield_rst_during_save``, ``infield_mem_rst_mid_window``,
-       ``infield_abort_during_repair``, ``infield_mem_rst_during_repair``
-     - The counterexamples of the window models, as described under "Tests from the models".
-   * - ``sw_repair_window``
-     - A free-row software repair of a memory in service under traffic: the window opens over
-       the row's block, the data moves into the spare row and every read stays correct.
-
-Not covered yet: the TAP overrun flag (at 16 MHz a second access cannot arrive while one is in
+These cases have no test: the TAP overrun flag (at 16 MHz a second access cannot arrive while one is in
 flight), ``SW_REPAIR`` refused while a repair is busy (busy only on the repair window path), an
 abort with no run active clearing a pending request, and ``MEM_CFG`` or ``MEM_SEL`` beyond
 ``NUM_MEMS`` in the one-memory build, whose behaviour the specification leaves open.

@@ -1,6 +1,7 @@
 +incdir+.
 ol_pkg.sv
 ol_sync.sv
+ol_rst_sync.sv
 ol_ram.sv
 ol_rst_ctrl.sv
 ol_stage.sv
@@ -14,6 +15,7 @@ ol_sched_results.sv
 ol_sched_collars.sv
 ol_sched.sv
 ol_march.sv
+ol_fifo.sv
 ol_resp.sv
 ol_diag.sv
 ol_bira.sv
