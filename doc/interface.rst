@@ -663,12 +663,14 @@ dirty any entry can be written. If a run is testing that memory, the change wait
 has ended, so a remap never appears in the middle of an element. Such a change moves no data, so
 the rows it remaps hold no defined data afterwards, and software rewrites them once ``STATUS``
 shows done. A ``RELEASE`` write that names the memory of a busy software repair is refused with
-``pslverr_o``. For a memory in service only a
-new row repair in a free entry (target 3, "any free row") is accepted. Target 3 always enables
-the entry it takes, whatever the enable bit holds. Rewriting or clearing an
-enabled entry, and any spare I/O change, are refused for a memory in service. The free entry is
-chosen from the collar's own register, read by a chain capture, entry 0 before entry 1. A
-request for a free row when both entries are enabled is refused and raises the repair interrupt.
+``pslverr_o``.
+
+For a memory in service only a new row repair in a free entry (target 3, "any free row") is
+accepted. Target 3 always enables the entry it takes, whatever the enable bit holds. Rewriting or
+clearing an enabled entry, and any spare I/O change, are refused for a memory in service. The
+free entry is chosen from the collar's own register, read by a chain capture, entry 0 before
+entry 1. A request for a free row when both entries are enabled is refused and raises the repair
+interrupt.
 
 The ``SW_REPAIR`` write itself completes without an error, and the outcome of the request shows
 in ``STATUS[13:12]``. Only a write while a request is still busy is refused with ``pslverr_o``,
@@ -697,7 +699,8 @@ above the memory's row count is refused without the repair interrupt, on every p
      - the last request ended without a change
      - the write, for a request that cannot be taken (for example a target other than 3 for a
        memory in service), or the end of a taken request that found no free entry, a row already
-       in a spare, or a collar reset
+       in a spare, a collar reset, or a power commit that put the memory over the budget before
+       its repair window
 
 A code stays until the next request is taken, so software can poll for busy to clear. Only the
 controller reset returns it to idle.
