@@ -16,21 +16,15 @@ bit avoid_traffic_stop;
 //-------------------------------------------------------------------------------------------------
 // Checking
 
-// A redirected word is served from the shadow buffer without a macro access, which the shared
-// monitor reports as a lost transfer. Memories that take part in an in-field run are therefore
-// checked here instead: every accepted read against the scoreboard, every refusal counted, and
-// every macro access that no accepted transfer explains logged as a test operation.
+// The shared functional monitor checks every memory. For the members of a run we also record
+// the cycles of their test-side accesses and count their refusals.
 task automatic infield_watch(int m);
   virtual ol_func_if vif;
   bit prev_transfer;
-  bit prev_we;
-  int prev_addr;
-  longint unsigned prev_wdata;
-  longint unsigned prev_bmask;
   bit prev_men;
+  int prev_addr;
   int prev_mem_addr;
   vif = func_vifs[m];
-  monitors[m].enabled = 1'b0;
   prev_transfer = 1'b0;
   prev_men = 1'b0;
   forever begin
@@ -41,19 +35,12 @@ task automatic infield_watch(int m);
       continue;
     end
 
-    if (prev_transfer) begin
-      if (vif.mon.err) infield_refused[m]++;
-      else if (prev_we) scoreboards[m].write(prev_addr, prev_wdata, prev_bmask);
-      else scoreboards[m].check_read(prev_addr, vif.mon.rdata);
-    end
+    if (prev_transfer && vif.mon.err) infield_refused[m]++;
     if (prev_men && !(prev_transfer && !vif.mon.err && prev_mem_addr == prev_addr))
       infield_test_cycles[m].push_back(cycle_now() - 1);
 
     prev_transfer = vif.mon.req && vif.mon.ready;
-    prev_we = vif.mon.we;
     prev_addr = int'(vif.mon.addr);
-    prev_wdata = vif.mon.wdata;
-    prev_bmask = vif.mon.bmask;
     prev_men = vif.mon.men;
     prev_mem_addr = int'(vif.mon.mem_addr);
   end
