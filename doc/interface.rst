@@ -721,7 +721,9 @@ software repair does not depend on ``SOFT_REPAIR``.
 request. The collar's register holds either the old or the new entry, because an update is
 applied whole or not at all, and ``REPAIR_W0`` and ``REPAIR_W1`` show which once the image has
 been refreshed after the reset. A repair window that was open is restored by the collar on its
-own.
+own, into the row's place under the register as it is then. If the new entry was written, the
+row's data therefore lands in the spare row, and every functional read of the row still returns
+the last functional write.
 
 A repair window counts under the power budget with the memory's weight. A request for a memory
 whose weight alone exceeds the active budget is refused, when it is written or when a power
