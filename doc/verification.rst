@@ -1248,6 +1248,12 @@ the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
        configurations. eqy found the unit and the mutant different within 2 cycles from a free
        start, where the chain can return any bits
 
+Rows 9, 12 and 34 then left the table, because their lines are gone: the scheduler's and the
+in-field walk's registers were packed into structs when ``ol_sched`` was split, so each of them
+is now one assignment of a whole struct. Row 11's line is the same assignment under the packed
+name (``run_d.hold``), so its text follows the new name, and row 8's line moved with the BIRA
+bookkeeping to ``ol_sched_results.sv``. The table keeps 33 rows.
+
 The two results of the row 36 loop are the same with the loop starting at 1. A pair of entries
 that share a row is still found, because entry 0 is still compared with every other entry while
 it is the outer index. A bit held by three entries still gives its lowest
