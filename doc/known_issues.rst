@@ -28,6 +28,8 @@ Features not yet built
        ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_fit.sv``, ``rtl/ol_apb.sv``,
        ``rtl/ol_apb_cfg.sv``, ``rtl/ol_tap.sv`` and ``rtl/ol_mbist.sv``, whose unreached branches
        belong to the same runs and to the tests outside the set, and ``rtl/ol_pkg.sv``.
+       ``rtl/ol_sched_requests.sv`` and ``rtl/ol_sched_results.sv`` were added after that
+       measurement and have no figure yet.
        The run set is sixteen of the 94 top-level tests, because a top-level test runs about ten
        times slower in the coverage build than in the simulator. The chain bench is left out
        of the coverage runs, because Verilator's C++ for it does not compile.

@@ -1179,7 +1179,9 @@ measurement was taken: the unit testbenches' ``march_cm_up``, ``ram_program``, `
 ``sw_repair_mid_run`` and ``ucode_rwr_wdf``. No in-field, soft-repair, retention or soak test
 of the top level is among them, which is why ``ol_online``, ``ol_retain`` and ``ol_repair`` are
 low. The merge is the one ``make coverage`` makes, with every instance folded together and no
-exclusion listed.
+exclusion listed. The runs were made before the scheduler was split into ``ol_sched_requests``
+and ``ol_sched_results``, so those two files have no figure yet, and the rows of ``ol_sched``
+and ``ol_online`` are of the earlier code.
 
 .. list-table::
    :header-rows: 1
