@@ -12,27 +12,26 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Coverage figures
-     - The top-level coverage build now compiles in two to four minutes, but ``make coverage``
-       fails, because some top-level runs fail in the Verilator build on checks that pass in
-       the simulator at the same seed. ``boot_fuse_load`` and ``rst_mid_batch`` stop on "no
-       functional read was checked" and ``march_cm_basic`` on "no refused read on the dirty
-       memory", so the functional traffic of the testbench does not behave as in the
-       simulator. The cause is not found. Two candidates are the ``-Wno-IMPURE`` ordering of
-       out-of-line testbench tasks and the testbench's traffic classes in Verilator. A failed
-       run writes no coverage data, so the figures in ``doc/verification.rst`` are partial.
-       On the twenty runs that had passed when they were read, the coverage total is 84.0% of
-       lines and 76.7% of branches, under the 90% target. The files under 90% are
-       ``rtl/ol_online.sv``, ``rtl/ol_retain.sv`` and ``rtl/ol_repair.sv``, because no in-field,
-       retention or soft-repair test of the top level had passed yet, ``rtl/ol_sched.sv``,
-       ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_fit.sv``, ``rtl/ol_apb.sv``,
-       ``rtl/ol_apb_cfg.sv``, ``rtl/ol_tap.sv`` and ``rtl/ol_mbist.sv``, whose unreached branches
-       belong to the same runs and to the tests outside the set, and ``rtl/ol_pkg.sv``.
-       ``rtl/ol_sched_requests.sv`` and ``rtl/ol_sched_results.sv`` were added after that
-       measurement and have no figure yet.
-       The run set is sixteen of the 94 top-level tests, because a top-level test runs about ten
-       times slower in the coverage build than in the simulator. The chain bench is left out
-       of the coverage runs, because Verilator's C++ for it does not compile.
+   * - Coverage in CI, and the 90% coverage target
+     - ``make coverage`` builds the top-level testbench in Verilator in about two minutes, but
+       it is not part of ``make ci``, because 11 of its 32 runs fail or time out there. Five runs
+       hit the 600 s run limit in the unoptimised build (``dirty_after_run``,
+       ``infield_soft_repair_exhausted``, ``sw_repair_live_window``, ``soak`` and the unit run
+       of ``bira_random``). ``fault_cfid_up``, ``infield_fault`` and the unit run of
+       ``soft_walk`` (seed 4) fail, and so do the three runs marked ``known`` in the coverage
+       list (``boot_fuse_load`` and ``rst_mid_batch`` on "no functional read was checked",
+       ``march_cm_basic`` on "no refused read on the dirty memory"). All of them pass in the
+       simulator at the same seeds, so the testbench's traffic does not yet behave the same in
+       the Verilator build, and the cause is not found. Two candidates are the ``-Wno-IMPURE``
+       ordering of out-of-line testbench tasks and the traffic classes. From the 21 runs that
+       passed, ``make coverage`` measured 83.9% of lines and 77.5% of branches of ``rtl/`` and
+       32 of 75 cover points hit, against the 90% target (coverage total). The files under 90%
+       are ``rtl/ol_apb.sv``, ``rtl/ol_apb_cfg.sv``, ``rtl/ol_mbist.sv``, ``rtl/ol_online.sv``,
+       ``rtl/ol_pkg.sv``, ``rtl/ol_repair.sv``, ``rtl/ol_retain.sv``, ``rtl/ol_sched.sv``,
+       ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_fit.sv``, ``rtl/ol_sched_requests.sv``,
+       ``rtl/ol_sched_results.sv`` and ``rtl/ol_tap.sv``, mostly because the in-field,
+       soft-repair, retention and soak runs are among those that did not pass. The chain bench
+       is left out of the coverage build, because Verilator's C++ for it does not compile.
 
 Weaknesses
 ----------

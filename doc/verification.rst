@@ -1169,19 +1169,12 @@ would show as a failed run and not as a wrong figure.
 Results
 ~~~~~~~
 
-``make coverage`` has not yet passed on this tree (see the known-issues list). The figures below
-are partial. They were read from the runs of the ``make coverage`` list that had passed when the
-measurement was taken: the unit testbenches' ``march_cm_up``, ``ram_program``, ``abort``,
-``bira_overflow``, ``bira_row_bits``, ``bira_forced_io``, ``bira_fuse_must3``,
-``offline_regress``, ``window_walk``, ``window_rst_ctrl``, ``repair_window``,
-``repair_window_256x8`` and ``soft_walk_8192x64``, and the top-level ``apb_errors``,
-``bira_status_clear``, ``commit_last_element``, ``jtag_access_16mhz``, ``misr_exp_strobes``,
-``sw_repair_mid_run`` and ``ucode_rwr_wdf``. No in-field, soft-repair, retention or soak test
-of the top level is among them, which is why ``ol_online``, ``ol_retain`` and ``ol_repair`` are
-low. The merge is the one ``make coverage`` makes, with every instance folded together and no
-exclusion listed. The runs were made before the scheduler was split into ``ol_sched_requests``
-and ``ol_sched_results``, so those two files have no figure yet, and the rows of ``ol_sched``
-and ``ol_online`` are of the earlier code.
+``make coverage`` was run once on this tree and failed: 21 of its 32 runs passed, and the other
+11 failed or hit the 600 s run limit in the Verilator build (see the known-issues list), so the
+target is not part of ``make ci`` yet. The figures below are from the 21 runs that passed. No
+in-field, soft-repair, retention or soak test of the top level is among them, which is why
+``ol_online``, ``ol_retain`` and ``ol_repair`` are low. The merge is the one ``make coverage``
+makes, with every instance folded together and no exclusion listed.
 
 .. list-table::
    :header-rows: 1
@@ -1220,7 +1213,7 @@ and ``ol_online`` are of the earlier code.
      - 19 of 19 (100.0%)
      - 8 of 10 (80.0%)
    * - ``rtl/ol_online.sv``
-     - 77 of 172 (44.8%)
+     - 57 of 152 (37.5%)
      - 19 of 92 (20.7%)
    * - ``rtl/ol_pkg.sv``
      - 30 of 37 (81.1%)
@@ -1241,14 +1234,20 @@ and ``ol_online`` are of the earlier code.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_sched.sv``
-     - 140 of 172 (81.4%)
-     - 56 of 80 (70.0%)
+     - 95 of 117 (81.2%)
+     - 48 of 64 (75.0%)
    * - ``rtl/ol_sched_collars.sv``
      - 38 of 44 (86.4%)
      - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_fit.sv``
      - 17 of 17 (100.0%)
      - 8 of 10 (80.0%)
+   * - ``rtl/ol_sched_requests.sv``
+     - 12 of 17 (70.6%)
+     - 8 of 10 (80.0%)
+   * - ``rtl/ol_sched_results.sv``
+     - 14 of 14 (100.0%)
+     - 21 of 26 (80.8%)
    * - ``rtl/ol_stage.sv``
      - 10 of 10 (100.0%)
      - 2 of 2 (100.0%)
@@ -1258,13 +1257,12 @@ and ``ol_online`` are of the earlier code.
    * - ``rtl/ol_tap.sv``
      - 78 of 85 (91.8%)
      - 47 of 60 (78.3%)
-   * - Total
-     - 1244 of 1481 (84.0%)
-     - 520 of 678 (76.7%)
-
+   * - total
+     - 1205 of 1437 (83.9%)
+     - 541 of 698 (77.5%)
 
 These runs hit 32 of the 75 cover points. Among the missed are every cover point of
-``ol_online``, those of ``ol_retain`` and ``ol_diag``, and ``c_boundary``, ``c_fifo_stall`` and
+``ol_online``, those of ``ol_retain``, and ``c_boundary``, ``c_fifo_stall`` and
 ``c_inject_held`` of ``ol_march``. The full list is at the end of ``build/coverage/report.txt``.
 
 Mutants
