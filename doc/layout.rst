@@ -99,8 +99,8 @@ The figures below were printed by ``make pnr``.
      - Slow corner
      - Fast corner
    * - Worst setup slack
-     - +1.33 ns
-     - +4.43 ns
+     - +1.20 ns
+     - +4.69 ns
    * - Worst hold slack
      - +0.47 ns
      - +0.20 ns
@@ -111,9 +111,9 @@ The figures below were printed by ``make pnr``.
    * - Figure
      - Value
    * - Standard cells, fill excluded
-     - 35,219
+     - 34,443
    * - Standard cell area
-     - 533,455 um²
+     - 530,249 um²
    * - SRAM macros
      - 2, 515,217 um²
    * - Die
@@ -121,8 +121,9 @@ The figures below were printed by ``make pnr``.
    * - Router DRC violations, unrouted nets
      - 0, 0
 
-The tightest setup path at the slow corner runs from the macros' read data through the collar to
-``func_rdata_o``, which must follow the macro output in the same cycle. The paths from
-``func_addr_i`` end at ``func_ready_o`` with 1.90 ns to spare and at the macro enables
-(``A_MEN``) with 5.34 ns. These two figures were read from the routed design with the flow's
-parasitics in a separate timing run, and are not printed by ``make pnr``.
+In an earlier layout of this build (worst setup slack +1.33 ns), the tightest setup path at the
+slow corner ran from the macros' read data through the collar to ``func_rdata_o``, which must
+follow the macro output in the same cycle, and the paths from ``func_addr_i`` ended at
+``func_ready_o`` with 1.90 ns to spare and at the macro enables (``A_MEN``) with 5.34 ns. Those
+path figures were read in a separate timing run of that layout, are not printed by ``make pnr``,
+and were not read again for the layout above.

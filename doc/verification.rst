@@ -1898,8 +1898,8 @@ fixed.
      - ``infield_cm_time`` with soft repair on, fault-free and with ``sa1`` (one repaired row and
        one rerun). Within 220,000 cycles and a wait of four. The runs print ``MEASURED
        infield_cm_soft_cycles=N max_wait=W repaired_rows=R``.
-     - passing (fault-free 191,258 at 1 and 191,726 at 16, one row 192,455 and 192,535, longest
-       wait 1)
+     - passing (fault-free 191,744 at 1 and 191,417 at 16, one row 192,629 and 192,387, longest
+       wait 2)
    * - ``infield_soft_repair_column_time``
      - 1, 16
      - Bit 9 of column 1 stuck in every fourth row of memory 0 (256 faults, written by the test),
