@@ -924,8 +924,8 @@ reset.
    * - 0x000
      - ``ID``
      - RO
-     - ``0x4F4C0001``
-     - block identifier and version
+     - ``0x4F4C0100``
+     - [31:16] block identifier ``0x4F4C``, [15:8] major version, [7:0] minor version (1.0)
    * - 0x004
      - ``CMD``
      - WO
@@ -1133,7 +1133,7 @@ The TAP follows IEEE 1149.1 with a 4-bit instruction register. Capture-IR loads 
      - ``1111`` and every other code
      - one-bit bypass
 
-The IDCODE is ``{version 0x1, part 0xB15 followed by 2'b00 and strap_i, manufacturer 11'h000,
+The IDCODE is ``{version 0x1 (the major version), part 0xB15 followed by 2'b00 and strap_i, manufacturer 11'h000,
 1}``. The SoC integrator replaces the manufacturer field with its own JEDEC code.
 
 The access word is shifted least significant bit first: [31:0] write data, [43:32] register

@@ -80,7 +80,7 @@ module ol_apb
     output logic irq_repair_o
 );
 
-  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4F4C_0001;
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4F4C_0100;
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned DATA_HALF = REG_DATA_W;
 

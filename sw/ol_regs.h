@@ -3,7 +3,7 @@
 #ifndef OL_REGS_H
 #define OL_REGS_H
 
-#define OL_ID_VALUE 0x4F4C0001u
+#define OL_ID_VALUE 0x4F4C0100u
 
 /* Register offsets */
 #define OL_REG_ID            0x000u

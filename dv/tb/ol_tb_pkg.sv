@@ -59,7 +59,7 @@ package ol_tb_pkg;
   localparam realtime TCK_PERIOD_MIN = 62.5ns;
 
   // Field values of the register header
-  localparam int unsigned ID_VALUE = 32'h4F4C0001;
+  localparam int unsigned ID_VALUE = 32'h4F4C0100;
 
   localparam int unsigned CMD_RUN_PROD = 1;
   localparam int unsigned CMD_RUN_INFIELD = 2;
