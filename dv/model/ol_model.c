@@ -1624,8 +1624,9 @@ static unsigned window_pass(int m, int base, int alg, int background, int either
   return failing;
 }
 
-static void soft_repair_window(int m, int base, unsigned failing, int alg, int background,
-                               int either_down)
+/* The failing rows of the window at base take the lowest free entries, in ascending order.
+   Returns the number of spares taken. */
+static int take_spares(int m, int base, unsigned failing)
 {
   struct memory *mem = &mems[m];
   struct soft_result *result = &soft_results[m];
@@ -1654,8 +1655,15 @@ static void soft_repair_window(int m, int base, unsigned failing, int alg, int b
     result->repaired = 1;
     taken++;
   }
+  return taken;
+}
 
-  if (taken > 0) {
+static void soft_repair_window(int m, int base, unsigned failing, int alg, int background,
+                               int either_down)
+{
+  struct soft_result *result = &soft_results[m];
+
+  if (take_spares(m, base, failing) > 0) {
     result->reruns++;
     if (window_pass(m, base, alg, background, either_down) != 0) {
       result->rerun_fails++;
@@ -1837,6 +1845,408 @@ int olm_fault_word(int mem, int addr)
   slot = word_slot(target, addr);
   return target->hot[addr] || target->decoder[addr] != KIND_NONE || target->hot[slot] ||
          (io_bit(target) >= 0 && (target->hot_io[addr] || target->hot_io[slot]));
+}
+
+/* Live in-field walk
+   The testbench hands over every test-side operation in the order it reaches the macro, and
+   every functional access in between. A functional access then lands where the hardware puts
+   it: in the array before a word's save and after its restore, in the shadow entry in between.
+   A read of a word in service is its save, a write of a redirected word outside a pass is its
+   restore, and a pass starts once exactly the eight words of a new window are redirected. */
+#define PASS_OPS (NUM_ELEMS * WINDOW_WORDS * 4)
+#define SW_NONE (-3)
+
+struct pass_op {
+  int addr;
+  int read;
+  int element;
+  int step;
+  uint64_t data;
+};
+
+struct live_walk {
+  int following;
+  int walk;
+  int alg;
+  int background;
+  int either_down;
+  int soft;
+  int base;
+  int in_pass;
+  int rerun;
+  int cut;
+  unsigned failing;
+  struct pass_op ops[PASS_OPS];
+  int count;
+  int next;
+  int sw_row;
+  int sw_result;
+  int redirected_count;
+  uint8_t redirected[MAX_WORDS];
+  uint64_t shadow[MAX_WORDS];
+  long long saves;
+  long long restores;
+  long long passes;
+};
+
+static struct live_walk live[MAX_MEMS];
+
+static struct live_walk *live_of(int mem, const char *caller)
+{
+  if (!valid_mem(mem, caller)) {
+    return NULL;
+  }
+  if (!live[mem].following) {
+    model_error("%s: memory %d is not followed, call olm_live_begin first", caller, mem);
+    return NULL;
+  }
+  return &live[mem];
+}
+
+static void build_pass(int m, int base)
+{
+  struct live_walk *walk = &live[m];
+  struct memory *mem = &mems[m];
+  int element;
+
+  walk->count = 0;
+  walk->next = 0;
+  walk->failing = 0;
+  for (element = 0; element < NUM_ELEMS; element++) {
+    unsigned word = (unsigned)olm_program_word(walk->alg, element);
+    unsigned order = word & 0x3u;
+    int ops = (int)((word >> OL_UC_COUNT_SHIFT) & 0x3u) + 1;
+    int n;
+
+    if (order == OL_UC_ORDER_EITHER) {
+      order = walk->either_down ? OL_UC_ORDER_DOWN : OL_UC_ORDER_UP;
+    }
+    for (n = 0; n < WINDOW_WORDS; n++) {
+      int addr = base + (order == OL_UC_ORDER_DOWN ? WINDOW_WORDS - 1 - n : n);
+      int step;
+      for (step = 0; step < ops; step++) {
+        struct pass_op *op = &walk->ops[walk->count++];
+        uint64_t polarity = (word & OL_UC_POL_ONE(step)) ? ~0ull : 0;
+        op->addr = addr;
+        op->read = (word & OL_UC_KIND_READ(step)) != 0;
+        op->element = element;
+        op->step = step;
+        op->data = (background_word(mem, walk->background, addr) ^ polarity) &
+                   width_mask(mem->width);
+      }
+    }
+    if (word & OL_UC_LAST) {
+      break;
+    }
+  }
+  walk->in_pass = 1;
+  walk->passes++;
+}
+
+/* Exactly the eight words of a window other than the last one are redirected */
+static int window_ready(int m)
+{
+  struct live_walk *walk = &live[m];
+  int words = words_of(&mems[m]);
+  int base;
+  int i;
+
+  if (!walk->walk || walk->in_pass || walk->redirected_count != WINDOW_WORDS) {
+    return -1;
+  }
+  for (base = 0; base < words && !walk->redirected[base]; base++) {
+  }
+  if (base % WINDOW_SLIDE != 0 || base + WINDOW_WORDS > words || base == walk->base) {
+    return -1;
+  }
+  for (i = 0; i < WINDOW_WORDS; i++) {
+    if (!walk->redirected[base + i]) {
+      return -1;
+    }
+  }
+  return base;
+}
+
+static int row_redirected(int m, int row)
+{
+  const struct memory *mem = &mems[m];
+  int first = row << mem->col_bits;
+  int c;
+
+  for (c = 0; c < (1 << mem->col_bits); c++) {
+    if (!live[m].redirected[first + c]) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/* A software request changes the register while its row is redirected */
+static void serve_sw_repair(int m)
+{
+  struct live_walk *walk = &live[m];
+  struct memory *mem = &mems[m];
+  int k;
+
+  if (walk->sw_row < 0 || !row_redirected(m, walk->sw_row)) {
+    return;
+  }
+  if (entry_naming(mem, walk->sw_row) >= 0) {
+    walk->sw_result = -2;
+  } else if ((k = free_entry(mem)) < 0) {
+    walk->sw_result = -1;
+  } else {
+    mem->row_en[k] = 1;
+    mem->row[k] = walk->sw_row;
+    walk->sw_result = k;
+  }
+  walk->sw_row = -1;
+}
+
+static void end_pass(int m)
+{
+  struct live_walk *walk = &live[m];
+  struct soft_result *result = &soft_results[m];
+
+  walk->in_pass = 0;
+  if (walk->rerun) {
+    walk->rerun = 0;
+    if (walk->failing != 0) {
+      result->rerun_fails++;
+      result->exhausted = 1;
+    }
+  } else if (walk->soft && walk->failing != 0 && !walk->cut &&
+             take_spares(m, walk->base, walk->failing) > 0) {
+    result->reruns++;
+    walk->rerun = 1;
+    build_pass(m, walk->base);
+    return;
+  }
+  serve_sw_repair(m);
+}
+
+int olm_live_begin(int mem)
+{
+  if (!valid_mem(mem, "olm_live_begin")) {
+    return -1;
+  }
+  memset(&live[mem], 0, sizeof live[mem]);
+  live[mem].following = 1;
+  live[mem].base = -1;
+  live[mem].sw_row = -1;
+  live[mem].sw_result = SW_NONE;
+  return 0;
+}
+
+int olm_live_walk(int mem, int alg, int background, int either_down, int soft)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_walk");
+  struct memory *target;
+
+  if (walk == NULL || alg < 0 || alg > 3 || background < 0 || background > 3 ||
+      (either_down & ~1) || (soft & ~1) || walk->redirected_count != 0) {
+    model_error("olm_live_walk: memory %d, algorithm %d, background %d, either_down %d, soft "
+                "repair %d",
+                mem, alg, background, either_down, soft);
+    return -1;
+  }
+  target = &mems[mem];
+  target->verdict = OL_VERDICT_PASS;
+  target->ff_valid = 0;
+  target->ff_addr = target->ff_element = target->ff_step = target->ff_retention = 0;
+  target->ff_expected = target->ff_actual = 0;
+  target->misr = 0;
+  memset(target->failmap, 0, sizeof target->failmap);
+  memset(&soft_results[mem], 0, sizeof soft_results[mem]);
+  run_retention = alg == OL_ALG_RETENTION;
+  walk->walk = 1;
+  walk->alg = alg;
+  walk->background = background;
+  walk->either_down = either_down;
+  walk->soft = soft;
+  walk->base = -1;
+  walk->in_pass = 0;
+  walk->rerun = 0;
+  walk->cut = 0;
+  return 0;
+}
+
+int olm_live_test_op(int mem, int addr, int we, long long data, long long mask)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_test_op");
+  struct memory *target;
+  uint64_t wmask;
+  int base;
+
+  if (walk == NULL || !valid_addr(mem, addr, "olm_live_test_op")) {
+    return -1;
+  }
+  target = &mems[mem];
+  wmask = width_mask(target->width);
+
+  if (walk->in_pass) {
+    struct pass_op *op = &walk->ops[walk->next];
+    if (op->addr == addr && op->read == !we &&
+        (op->read || (((uint64_t)data ^ op->data) & wmask) == 0)) {
+      if (op->read) {
+        if (((read_word(target, addr) ^ op->data) & wmask) != 0) {
+          walk->failing |= 1u << (addr - walk->base);
+        }
+        compare(mem, addr, op->element, op->step, op->data, 0, infield_log);
+      } else {
+        write_word(target, addr, op->data, ~0ull);
+      }
+      if (++walk->next == walk->count) {
+        end_pass(mem);
+      }
+      return 0;
+    }
+    if (!walk->cut) {
+      model_error("olm_live_test_op: memory %d %s 0x%x, expected %s 0x%x (element %d, step %d)",
+                  mem, we ? "write" : "read", addr, op->read ? "read" : "write", op->addr,
+                  op->element, op->step);
+      return -1;
+    }
+    walk->in_pass = 0;
+    walk->rerun = 0;
+  }
+
+  if (!we) {
+    if (walk->redirected[addr]) {
+      model_error("olm_live_test_op: memory %d read of 0x%x, which is redirected, outside a pass",
+                  mem, addr);
+      return -1;
+    }
+    walk->shadow[addr] = read_word(target, addr);
+    walk->redirected[addr] = 1;
+    walk->redirected_count++;
+    walk->saves++;
+  } else {
+    if (!walk->redirected[addr]) {
+      model_error("olm_live_test_op: memory %d write of 0x%x, a word in service", mem, addr);
+      return -1;
+    }
+    if (walk->sw_row == row_of(target, addr) &&
+        walk->redirected_count == 1 << target->col_bits) {
+      serve_sw_repair(mem);
+    }
+    if ((((uint64_t)data ^ walk->shadow[addr]) & wmask) != 0 || ((uint64_t)mask & wmask) != wmask) {
+      model_error("olm_live_test_op: memory %d restore of 0x%x writes 0x%llx with mask 0x%llx, "
+                  "shadow 0x%llx",
+                  mem, addr, (unsigned long long)(data & wmask), (unsigned long long)(mask & wmask),
+                  (unsigned long long)walk->shadow[addr]);
+      return -1;
+    }
+    write_word(target, addr, walk->shadow[addr], ~0ull);
+    walk->redirected[addr] = 0;
+    walk->redirected_count--;
+    walk->restores++;
+  }
+
+  base = window_ready(mem);
+  if (base >= 0) {
+    walk->base = base;
+    walk->rerun = 0;
+    walk->cut = 0;
+    build_pass(mem, base);
+  }
+  return 0;
+}
+
+void olm_live_write(int mem, int addr, long long data, long long bmask)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_write");
+  uint64_t mask;
+
+  if (walk == NULL || !valid_addr(mem, addr, "olm_live_write")) {
+    return;
+  }
+  if (!walk->redirected[addr]) {
+    write_word(&mems[mem], addr, (uint64_t)data, (uint64_t)bmask);
+    return;
+  }
+  mask = (uint64_t)bmask & width_mask(mems[mem].width);
+  walk->shadow[addr] = (walk->shadow[addr] & ~mask) | ((uint64_t)data & mask);
+}
+
+long long olm_live_read(int mem, int addr)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_read");
+
+  if (walk == NULL || !valid_addr(mem, addr, "olm_live_read")) {
+    return 0;
+  }
+  if (walk->redirected[addr]) {
+    return (long long)walk->shadow[addr];
+  }
+  return (long long)read_word(&mems[mem], addr);
+}
+
+/* An abort or a controller reset may cut the pass in progress short */
+void olm_live_cut(int mem)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_cut");
+  if (walk != NULL) {
+    walk->cut = 1;
+  }
+}
+
+/* A free-row software request. The register changes once the row is redirected, at the end of
+   a pass or before the first restore of a repair window that holds the row alone. */
+int olm_live_sw_repair(int mem, int row)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_sw_repair");
+
+  if (walk == NULL || row < 0 || row > row_mask(&mems[mem]) || walk->sw_row >= 0) {
+    model_error("olm_live_sw_repair: memory %d row 0x%x", mem, row);
+    return -1;
+  }
+  walk->sw_row = row;
+  walk->sw_result = SW_NONE;
+  return 0;
+}
+
+/* The entry the last request took, -1 none free, -2 row already in a spare, -3 not served */
+int olm_live_sw_result(int mem)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_sw_result");
+  return walk == NULL ? SW_NONE : walk->sw_result;
+}
+
+/* The walk is over. Returns the number of passes, or -1 when a word is still redirected or a
+   pass was left unfinished. */
+int olm_live_walk_end(int mem)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_walk_end");
+
+  if (walk == NULL) {
+    return -1;
+  }
+  walk->walk = 0;
+  if (walk->redirected_count != 0 || (walk->in_pass && !walk->cut)) {
+    model_error("olm_live_walk_end: memory %d has %d words redirected%s", mem,
+                walk->redirected_count, walk->in_pass ? " and a pass in progress" : "");
+    return -1;
+  }
+  walk->in_pass = 0;
+  return (int)walk->passes;
+}
+
+int olm_live_end(int mem)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_end");
+  int busy;
+
+  if (walk == NULL) {
+    return -1;
+  }
+  busy = walk->redirected_count != 0 || walk->sw_row >= 0;
+  if (busy) {
+    model_error("olm_live_end: memory %d has %d words redirected and request row %d", mem,
+                walk->redirected_count, walk->sw_row);
+  }
+  walk->following = 0;
+  return busy ? -1 : 0;
 }
 
 /* Instance contexts

@@ -75,6 +75,18 @@ int olm_sw_repair_free(int mem, int row);
 int olm_fault_word(int mem, int addr);
 void olm_set_infield_log(int enable);
 
+/* Live in-field walks, fed with the macro's operations in order */
+int olm_live_begin(int mem);
+int olm_live_walk(int mem, int alg, int background, int either_down, int soft);
+int olm_live_test_op(int mem, int addr, int we, long long data, long long mask);
+void olm_live_write(int mem, int addr, long long data, long long bmask);
+long long olm_live_read(int mem, int addr);
+void olm_live_cut(int mem);
+int olm_live_sw_repair(int mem, int row);
+int olm_live_sw_result(int mem);
+int olm_live_walk_end(int mem);
+int olm_live_end(int mem);
+
 /* Instance contexts */
 int olm_select(int index);
 

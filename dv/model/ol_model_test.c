@@ -975,6 +975,213 @@ static void test_contexts(void)
   olm_select(0);
 }
 
+/* Live walks, driven here in the order the window protocol gives: saves ascending, the pass,
+   the rerun when a spare was taken, then the leaving words' restores ascending */
+typedef void (*live_hook)(int base, int stage);
+
+static int live_op_errors;
+
+static void live_op(int addr, int we, long long data)
+{
+  if (olm_live_test_op(0, addr, we, data, ONES32) != 0) {
+    live_op_errors++;
+  }
+}
+
+static void live_pass(int base, int alg)
+{
+  int element;
+
+  for (element = 0; element < 16; element++) {
+    unsigned word = (unsigned)olm_program_word(alg, element);
+    int ops = (int)((word >> OL_UC_COUNT_SHIFT) & 0x3u) + 1;
+    int down = (word & 0x3u) == OL_UC_ORDER_DOWN;
+    int n;
+    for (n = 0; n < 8; n++) {
+      int addr = base + (down ? 7 - n : n);
+      int step;
+      for (step = 0; step < ops; step++) {
+        if (word & OL_UC_KIND_READ(step)) {
+          live_op(addr, 0, 0);
+        } else {
+          live_op(addr, 1, (word & OL_UC_POL_ONE(step)) ? ONES32 : 0);
+        }
+      }
+    }
+    if (word & OL_UC_LAST) {
+      break;
+    }
+  }
+}
+
+static void live_walk(int alg, int soft, live_hook hook)
+{
+  int base;
+  int i;
+
+  live_op_errors = 0;
+  olm_live_begin(0);
+  olm_live_walk(0, alg, OL_BG_SOLID, 0, soft);
+  for (base = 0; base + 8 <= 4096; base += 4) {
+    int leaving = base + 12 > 4096 ? 8 : 4;
+    int reruns = olm_soft_reruns(0);
+    for (i = base == 0 ? 0 : 4; i < 8; i++) {
+      live_op(base + i, 0, 0);
+    }
+    if (hook) {
+      hook(base, 0);
+    }
+    live_pass(base, alg);
+    if (olm_soft_reruns(0) != reruns) {
+      live_pass(base, alg);
+    }
+    if (hook) {
+      hook(base, 1);
+    }
+    for (i = 0; i < leaving; i++) {
+      live_op(base + i, 1, olm_live_read(0, base + i));
+    }
+    if (hook) {
+      hook(base, 2);
+    }
+  }
+  expect("live walk: every operation taken", live_op_errors, 0);
+  expect("live walk: nothing left redirected", olm_live_walk_end(0) > 0, 1);
+  expect("live walk: follow ends cleanly", olm_live_end(0), 0);
+}
+
+static long long live_seen[4];
+
+static void hook_redirected_write(int base, int stage)
+{
+  if (base == 0xA58 && stage == 0) {
+    olm_live_write(0, 0xA5C, 0x00000001, ONES32);
+    live_seen[0] = olm_live_read(0, 0xA5C);
+    olm_live_write(0, 0xA5C, 0xFFFFFFFF, 0x0000FF00);
+    live_seen[1] = olm_live_read(0, 0xA5C);
+  }
+  if (base == 0xA5C && stage == 1) {
+    live_seen[2] = olm_live_read(0, 0xA5C);
+  }
+}
+
+static void hook_after_restore(int base, int stage)
+{
+  if (base == 0xA5C && stage == 2) {
+    live_seen[0] = olm_live_read(0, 0xA5C);
+    olm_live_write(0, 0xA5C, 0x0000FFFF, ONES32);
+    live_seen[1] = olm_live_read(0, 0xA5C);
+  }
+}
+
+static void test_live_walk(void)
+{
+  long long words[4096];
+  int verdict;
+  int ff[3];
+  int repair[2];
+  int a;
+  int same;
+
+  /* with no functional access the live walk is the transaction-level walk */
+  setup_default();
+  load_case("soft_two_rows.faults");
+  for (a = 0; a < 4096; a++) {
+    olm_poke(0, a, (a * 0x9E3779B1u) & 0xFFFFFFFFu);
+  }
+  olm_run_infield_soft(0, OL_ALG_ROM, OL_BG_SOLID, 0, 1);
+  verdict = olm_verdict(0);
+  ff[0] = olm_ff_element(0);
+  ff[1] = olm_ff_addr(0);
+  ff[2] = olm_soft_reruns(0);
+  repair[0] = olm_repair_word(0, 0);
+  repair[1] = olm_repair_word(0, 1);
+  for (a = 0; a < 4096; a++) {
+    words[a] = olm_read(0, a);
+  }
+  setup_default();
+  load_case("soft_two_rows.faults");
+  for (a = 0; a < 4096; a++) {
+    olm_poke(0, a, (a * 0x9E3779B1u) & 0xFFFFFFFFu);
+  }
+  live_walk(OL_ALG_ROM, 1, NULL);
+  expect("live soft_two_rows: verdict", olm_verdict(0), verdict);
+  expect("live soft_two_rows: first-fail element", olm_ff_element(0), ff[0]);
+  expect("live soft_two_rows: first-fail address", olm_ff_addr(0), ff[1]);
+  expect("live soft_two_rows: reruns", olm_soft_reruns(0), ff[2]);
+  expect("live soft_two_rows: REPAIR_W0", olm_repair_word(0, 0), repair[0]);
+  expect("live soft_two_rows: REPAIR_W1", olm_repair_word(0, 1), repair[1]);
+  same = 1;
+  for (a = 0; a < 4096; a++) {
+    same &= olm_read(0, a) == words[a];
+  }
+  expect("live soft_two_rows: functional words", same, 1);
+
+  /* a write before the save reaches the stuck cell, and the save carries it into the spare */
+  setup_default();
+  load_case("sa1.faults");
+  olm_live_begin(0);
+  olm_live_write(0, 0xA5C, 0x12345678, ONES32);
+  expect("write before the save: read", olm_live_read(0, 0xA5C), 0x92345678);
+  olm_live_end(0);
+  live_walk(OL_ALG_ROM, 1, NULL);
+  expect("write before the save: spare taken", olm_repair_word(0, 0), 0x1297);
+  expect("write before the save: read after the walk", olm_read(0, 0xA5C), 0x92345678);
+
+  /* a write to the redirected word updates the shadow entry alone, which lands in the spare */
+  setup_default();
+  load_case("sa1.faults");
+  live_walk(OL_ALG_ROM, 1, hook_redirected_write);
+  expect("write while redirected: read", live_seen[0], 0x00000001);
+  expect("write while redirected: bit mask", live_seen[1], 0x0000FF01);
+  expect("write while redirected: read in the next window", live_seen[2], 0x0000FF01);
+  expect("write while redirected: read after the walk", olm_read(0, 0xA5C), 0x0000FF01);
+
+  /* without soft repair the restore writes the shadow entry back into the stuck cell */
+  setup_default();
+  load_case("sa1.faults");
+  live_walk(OL_ALG_ROM, 0, hook_redirected_write);
+  expect("no soft repair: read while redirected", live_seen[1], 0x0000FF01);
+  expect("no soft repair: read after the walk", olm_read(0, 0xA5C), 0x8000FF01);
+
+  /* after its restore the row reads and writes the spare, which holds the stuck bit as saved */
+  setup_default();
+  load_case("sa1.faults");
+  live_walk(OL_ALG_ROM, 1, hook_after_restore);
+  expect("after the restore: read", live_seen[0], 0x80000000);
+  expect("after the restore: write", live_seen[1], 0x0000FFFF);
+
+  /* a transition fault set by a functional write fails already in element 1 */
+  setup_default();
+  load_case("tf_down.faults");
+  olm_live_begin(0);
+  olm_live_write(0, 0x7E0, 1, 1);
+  olm_live_end(0);
+  live_walk(OL_ALG_ROM, 0, NULL);
+  expect_ff("tf_down.faults set before the save", 0, 1, 0, 0x7E0, 0, 1);
+
+  /* operations out of order, and a restore of other data, are refused */
+  setup_default();
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  for (a = 0; a < 8; a++) {
+    expect("first save", olm_live_test_op(0, a, 0, 0, 0), 0);
+  }
+  errors_begin();
+  expect("element write of the wrong data", olm_live_test_op(0, 0, 1, 1, ONES32), -1);
+  errors_end("element write of the wrong data: error line");
+  olm_live_cut(0);
+  olm_live_write(0, 3, 0x55, ONES32);
+  errors_begin();
+  expect("restore of other data", olm_live_test_op(0, 3, 1, 0x54, ONES32), -1);
+  errors_end("restore of other data: error line");
+  expect("restore of the shadow entry", olm_live_test_op(0, 3, 1, 0x55, ONES32), 0);
+  errors_begin();
+  expect("walk ended with words redirected", olm_live_walk_end(0), -1);
+  expect("follow ended with words redirected", olm_live_end(0), -1);
+  errors_end("words left redirected: error line");
+}
+
 int main(int argc, char **argv)
 {
   const char *tmp = getenv("TMPDIR");
@@ -1005,6 +1212,7 @@ int main(int argc, char **argv)
   test_mixed();
   test_bira();
   test_soft_repair();
+  test_live_walk();
   test_contexts();
 
   printf("%d passed, %d failed\n", passed, failed);
