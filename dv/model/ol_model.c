@@ -2068,6 +2068,7 @@ int olm_live_walk(int mem, int alg, int background, int either_down, int soft)
   walk->in_pass = 0;
   walk->rerun = 0;
   walk->cut = 0;
+  walk->passes = 0;
   return 0;
 }
 

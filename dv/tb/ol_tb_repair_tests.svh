@@ -12,6 +12,18 @@ import "DPI-C" function int olm_repair_word(input int mem, input int index);
 import "DPI-C" function int olm_sw_repair_free(input int mem, input int row);
 import "DPI-C" function int olm_fault_word(input int mem, input int addr);
 import "DPI-C" function void olm_set_infield_log(input int enable);
+import "DPI-C" function int olm_live_begin(input int mem);
+import "DPI-C" function int olm_live_walk(input int mem, input int alg, input int background,
+                                          input int either_down, input int soft_enable);
+import "DPI-C" function int olm_live_test_op(input int mem, input int addr, input int we,
+                                             input longint data, input longint mask);
+import "DPI-C" function void olm_live_write(input int mem, input int addr, input longint data,
+                                           input longint bmask);
+import "DPI-C" function longint olm_live_read(input int mem, input int addr);
+import "DPI-C" function int olm_live_sw_repair(input int mem, input int row);
+import "DPI-C" function int olm_live_sw_result(input int mem);
+import "DPI-C" function int olm_live_walk_end(input int mem);
+import "DPI-C" function int olm_live_end(input int mem);
 
 localparam int MEMST_SOFT_REPAIRED = 1 << 14;
 localparam int MEMST_SOFT_EXHAUSTED = 1 << 15;
@@ -38,6 +50,14 @@ longint last_func_write[MAX_MEMS][int];
 int expect_soft[MAX_MEMS];
 int expect_reruns[MAX_MEMS];
 
+// Tests named *_writes follow their memory operation by operation in the model, so random
+// writes also reach faulty words and rows that a repair moves
+bit live_writes;
+bit live[MAX_MEMS];
+int live_focus[MAX_MEMS][$];
+longint live_write_cycles[MAX_MEMS][$];
+int live_write_addrs[MAX_MEMS][$];
+
 //-------------------------------------------------------------------------------------------------
 // Functional checks through the model
 
@@ -45,7 +65,8 @@ function automatic void model_func_write(int m, int addr, longint unsigned data,
                                          longint unsigned mask);
   /*verilator no_inline_task*/
   mask &= width_mask(mem_width(m));
-  olm_write(m, addr, data, mask);
+  if (live[m]) olm_live_write(m, addr, data, mask);
+  else olm_write(m, addr, data, mask);
   known_bits[m][addr] |= mask;
   if (moving[m][addr]) begin
     tb_fail($sformatf("memory %0d: functional write to 0x%0h while a repair may move it", m,
@@ -58,7 +79,7 @@ function automatic void model_func_read(int m, int addr, longint unsigned data);
   /*verilator no_inline_task*/
   longint unsigned expected;
   longint unsigned care;
-  expected = olm_read(m, addr);
+  expected = live[m] ? olm_live_read(m, addr) : olm_read(m, addr);
   care = known_bits[m][addr];
   model_reads[m]++;
   if (data & ~width_mask(mem_width(m)))
@@ -84,6 +105,7 @@ task automatic model_watch(int m);
   bit prev_wen;
   int prev_mem_addr;
   longint unsigned prev_din;
+  longint unsigned prev_bm;
   vif = func_vifs[m];
   monitors[m].check_data = 1'b0;
   prev_transfer = 1'b0;
@@ -102,6 +124,10 @@ task automatic model_watch(int m);
       else if (prev_we) begin
         model_func_write(m, prev_addr, prev_wdata, prev_bmask);
         last_func_write[m][prev_addr] = cycle_now() - 1;
+        if (live[m]) begin
+          live_write_cycles[m].push_back(cycle_now() - 1);
+          live_write_addrs[m].push_back(prev_addr);
+        end
         if (last_test_write[m].exists(prev_addr) &&
             cycle_now() - 1 - last_test_write[m][prev_addr] <= 1)
           write_meets[m]++;
@@ -112,6 +138,9 @@ task automatic model_watch(int m);
       test_op_addrs[m].push_back(prev_mem_addr);
       test_op_write[m].push_back(prev_wen);
       test_op_data[m].push_back(prev_din & width_mask(mem_width(m)));
+      if (live[m] && olm_live_test_op(m, prev_mem_addr, prev_wen, prev_din, prev_bm) < 0)
+        tb_fail($sformatf("memory %0d: test %s of 0x%0h is not the one the model expects", m,
+                          prev_wen ? "write" : "read", prev_mem_addr));
       // With the solid background an element writes all zeros or all ones, so any other data is
       // a restore
       if (prev_wen && (prev_din & width_mask(mem_width(m))) != 0 &&
@@ -132,6 +161,7 @@ task automatic model_watch(int m);
     prev_wen = vif.mon.wen;
     prev_mem_addr = int'(vif.mon.mem_addr);
     prev_din = vif.mon.din;
+    prev_bm = vif.mon.bm;
   end
 endtask
 
@@ -144,6 +174,7 @@ task automatic start_model_watch(int m);
   moved[m] = new[mem_words(m)];
   for (int a = 0; a < mem_words(m); a++) known_bits[m][a] = width_mask(mem_width(m));
   model_watched[m] = 1'b1;
+  if (live[m] && olm_live_begin(m) < 0) tb_fail($sformatf("model cannot follow memory %0d", m));
   fork
     model_watch(m);
   join_none
@@ -154,6 +185,21 @@ function automatic void mark_fault_words(int m);
   /*verilator no_inline_task*/
   for (int addr = 0; addr < mem_words(m); addr++)
     if (olm_fault_word(m, addr)) no_write[m][addr] = 1'b1;
+  if (live[m]) focus_fault_rows(m);
+endfunction
+
+// A third of the live traffic goes to the rows that hold a fault
+function automatic void focus_fault_rows(int m);
+  /*verilator no_inline_task*/
+  int columns;
+  columns = 1 << mem_col_bits(m);
+  live_focus[m].delete();
+  for (int row = 0; row < (mem_words(m) >> mem_col_bits(m)); row++) begin
+    bit hit;
+    hit = 1'b0;
+    for (int c = 0; c < columns; c++) hit |= olm_fault_word(m, row * columns + c) != 0;
+    if (hit) for (int c = 0; c < columns; c++) live_focus[m].push_back(row * columns + c);
+  end
 endfunction
 
 // Random traffic whose writes keep off the fault words, through the directed queue
@@ -165,7 +211,9 @@ task automatic rule_traffic(int m, real load);
     if (!rule_hold[m] && traffic[m].directed.size() == 0 && chance(load)) begin
       func_request_t request;
       request.addr = $urandom_range(mem_words(m) - 1);
-      request.we = chance(0.5) && !no_write[m][request.addr];
+      if (live[m] && live_focus[m].size() > 0 && chance(0.3))
+        request.addr = live_focus[m][$urandom_range(live_focus[m].size() - 1)];
+      request.we = chance(0.5) && (live[m] || !no_write[m][request.addr]);
       request.wdata = random_word(64);
       request.mask = request.we ? traffic[m].pick_mask() : random_word(64);
       traffic[m].directed.push_back(request);
@@ -311,9 +359,77 @@ task automatic start_soft_walk();
   start_infield();
 endtask
 
+// Bookkeeping of predict_infield for a followed walk, whose results are known only at its end
+function automatic void live_walk_begin(int m);
+  /*verilator no_inline_task*/
+  expect_first_valid = 1'b0;
+  expect_first_mem = 0;
+  expect_any_fail = 1'b0;
+  run_budget_cycles = 2000;
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    in_run[k] = active_cfg.group[k] == infield_group_active;
+    if (!in_run[k]) continue;
+    expect_result[k] = '{default: 0};
+    run_budget_cycles += 100 * mem_words(k) + 2000;
+    if (k != m) tb_fail($sformatf("memory %0d is in the followed walk of memory %0d", k, m));
+  end
+  model_repair(m);
+  if (olm_live_walk(m, active_cfg.alg, active_cfg.background, active_cfg.either_down,
+                    soft_enable) < 0)
+    tb_fail($sformatf("model refused the in-field run of memory %0d", m));
+endfunction
+
+function automatic void live_walk_end(int m);
+  /*verilator no_inline_task*/
+  int passes;
+  passes = olm_live_walk_end(m);
+  if (passes < 0) tb_fail($sformatf("memory %0d: the walk left words redirected", m));
+  $display("model: memory %0d followed over %0d passes", m, passes);
+  expect_result[m].verdict = olm_verdict(m);
+  expect_result[m].ff_valid = olm_ff_valid(m) != 0;
+  expect_result[m].ff_addr = olm_ff_addr(m);
+  expect_result[m].ff_element = olm_ff_element(m);
+  expect_result[m].ff_step = olm_ff_step(m);
+  expect_result[m].ff_expected = olm_ff_expected(m);
+  expect_result[m].ff_actual = olm_ff_actual(m);
+  expect_verdict[m] = olm_verdict(m);
+  expect_soft[m] = olm_soft_status(m);
+  expect_reruns[m] = olm_soft_reruns(m);
+  if (expect_verdict[m] == VERDICT_FAIL) begin
+    expect_any_fail = 1'b1;
+    expect_first_valid = 1'b1;
+    expect_first_mem = m;
+  end
+  load_model_repair(m);
+  for (int i = 0; i < olm_soft_count(m); i++)
+    $display("model: memory %0d row 0x%0h takes spare entry %0d", m, olm_soft_row(m, i),
+             olm_soft_entry(m, i));
+endfunction
+
+// A followed run: traffic goes on, and the results come from the model at the end
+task automatic run_soft_live(int m);
+  /*verilator no_inline_task*/
+  live_walk_begin(m);
+  clear_irq();
+  start_soft_walk();
+  wait_done(run_budget_cycles);
+  last_run_cycles = irq_done_rise - last_cmd_cycle;
+  $display("in-field run of memory %0d: %0d cycles, longest wait %0d", m, last_run_cycles,
+           traffic[m].max_wait);
+  wait_cycles(4);
+  live_walk_end(m);
+  check_run(0);
+  wait_cycles(20);
+  check_soft_view(m, "after the in-field run");
+endtask
+
 // An in-field run of memory m with traffic held for the prediction
 task automatic run_soft(int m);
   /*verilator no_inline_task*/
+  if (live[m]) begin
+    run_soft_live(m);
+    return;
+  end
   drain_traffic(m);
   predict_soft(m);
   clear_irq();
@@ -351,6 +467,7 @@ endfunction
 
 // Common start: memory m alone in the in-field group under traffic, checked by the model
 task automatic soft_bring_up(int m, string faults, bit enable, real load = 0.5, int also = -1);
+  live[m] = live_writes;
   bring_up();
   if (faults != "") load_faults(case_path(faults));
   start_model_watch(m);
@@ -377,6 +494,9 @@ endfunction
 task automatic finish_soft_test(int m);
   /*verilator no_inline_task*/
   stop_rule_traffic();
+  for (int k = 0; k < NUM_MEMS; k++)
+    if (live[k] && olm_live_end(k) < 0)
+      tb_fail($sformatf("memory %0d: words still redirected at the end", k));
   check_no_refusals(1 << m);
   $display("memory %0d: %0d reads checked by the model", m, model_reads[m]);
   tb_check(model_reads[m] > 0, $sformatf("memory %0d: no functional read was checked", m));
@@ -503,11 +623,6 @@ task automatic test_infield_retention_select();
   soft_bring_up(0, "retention", 1'b1);
   load_faults(case_path("sa1"));
   mark_fault_words(0);
-
-  // The macro model lets a retention cell decay with time, and the reference model only at a
-  // pause, so reads of the two words of the retention list are not compared.
-  known_bits[0][12'h444] = '0;
-  known_bits[0][12'h888] = '0;
   set_ret_delay(40_000 + $urandom_range(1000));
   set_alg(ALG_RETENTION, 0, 0);
   commit_idle();
@@ -1642,6 +1757,131 @@ task automatic test_infield_soft_repair_column_time();
   finish_soft_test(0);
 endtask
 
+
+//-------------------------------------------------------------------------------------------------
+// Writes swept over a soft repair
+
+localparam int SWEEP_ROUNDS = 12;
+
+// Test operations of the first window's save, pass and rerun, the slide to base 4 and that
+// window's pass, and the restores of row 1 in the slide to base 8
+function automatic int sweep_ops(int m);
+  /*verilator no_inline_task*/
+  return 2 * WINDOW_WORDS + 3 * int'(window_program_ops(ALG_ROM)) + WINDOW_SLIDE;
+endfunction
+
+// One write in every SWEEP_ROUNDS cycles from the first save read, at a phase that each round
+// moves by one cycle, to row 1 and the words next to it
+task automatic sweep_writer(int m, int round);
+  /*verilator no_inline_task*/
+  int targets[$];
+  longint first;
+  int count;
+  count = 0;
+  for (int c = 0; c < (1 << mem_col_bits(m)); c++) targets.push_back((1 << mem_col_bits(m)) + c);
+  targets.push_back((1 << mem_col_bits(m)) - 1);
+  targets.push_back(2 << mem_col_bits(m));
+  while (infield_test_cycles[m].size() == 0) @(tb_cb);
+  first = infield_test_cycles[m][0];
+  while (infield_test_cycles[m].size() < sweep_ops(m) + 2) begin
+    @(tb_cb);
+    if ((cycle_now() - first) % SWEEP_ROUNDS == round) begin
+      func_request_t request;
+      request.we = 1'b1;
+      request.addr = targets[count % targets.size()];
+      request.wdata = random_word(64);
+      request.mask = traffic[m].pick_mask();
+      traffic[m].directed.push_front(request);
+      if (count % 3 == 0) begin
+        request.we = 1'b0;
+        traffic[m].directed.push_back(request);
+      end
+      count++;
+    end
+  end
+endtask
+
+// Cycle of the first test-side read and of the last test-side write of a word in this walk
+function automatic void save_restore_cycles(int m, int addr, output longint save,
+                                            output longint restore);
+  /*verilator no_inline_task*/
+  save = -1;
+  restore = -1;
+  for (int i = 0; i < test_op_addrs[m].size(); i++) begin
+    if (test_op_addrs[m][i] != addr) continue;
+    if (!test_op_write[m][i] && save < 0) save = infield_test_cycles[m][i];
+    if (test_op_write[m][i]) restore = infield_test_cycles[m][i];
+  end
+endfunction
+
+// Row 1 of memory 0 fails in the first window, takes a spare and is restored into it by the
+// slide to base 8. Writes land before the save, during the save, between the save and the
+// update, during the rerun, after it and after the restore.
+task automatic test_infield_repair_write_sweep();
+  int m;
+  int phases[6];
+  string names[6];
+  m = 0;
+  names = '{"before the save", "in the save's cycles", "before the update", "in the rerun",
+            "after the rerun", "after the restore"};
+  live_writes = 1'b1;
+  soft_bring_up(m, "soft_first_window", 1'b1, 0.3);
+  for (int round = 0; round < SWEEP_ROUNDS; round++) begin
+    longint rerun_from;
+    longint rerun_to;
+    if (round > 0) begin
+      drain_traffic(m);
+      pulse_mem_rst(2);
+      wait_all_ready(mem_rst_release_cycle);
+      wait_check_enable(1'b1);
+      repair[m] = '{default: 0};
+      model_repair(m);
+      for (int a = 0; a < 3 << mem_col_bits(m); a++) begin
+        bit err;
+        longint unsigned rdata;
+        traffic[m].access(1'b1, a, random_word(64), width_mask(64), err, rdata);
+      end
+      rule_hold[m] = 1'b0;
+      wait_cycles(50);
+    end
+    live_write_cycles[m].delete();
+    live_write_addrs[m].delete();
+    fork
+      sweep_writer(m, round);
+      run_soft_live(m);
+    join
+    tb_check(expect_soft[m] == MEMST_SOFT_REPAIRED && expect_reruns[m] == 1 &&
+             repair[m].row0_en && repair[m].row0 == 1,
+             $sformatf("round %0d: model repair %s", round, repair_text(repair[m])));
+    rerun_from = infield_test_cycles[m][WINDOW_WORDS + window_program_ops(ALG_ROM)];
+    rerun_to = infield_test_cycles[m][WINDOW_WORDS + 2 * window_program_ops(ALG_ROM) - 1];
+    for (int i = 0; i < live_write_cycles[m].size(); i++) begin
+      longint save;
+      longint restore;
+      longint at;
+      int addr;
+      addr = live_write_addrs[m][i];
+      if ((addr >> mem_col_bits(m)) != 1) continue;
+      save_restore_cycles(m, addr, save, restore);
+      at = live_write_cycles[m][i];
+      if (at < save) phases[0]++;
+      else if (at <= save + 2) phases[1]++;
+      else if (at < rerun_from) phases[2]++;
+      else if (at <= rerun_to) phases[3]++;
+      else if (at < restore) phases[4]++;
+      else phases[5]++;
+    end
+    drain_traffic(m);
+    check_row_reads(m, 1);
+    rule_hold[m] = 1'b0;
+  end
+  foreach (phases[i]) begin
+    $display("writes to row 1 %s: %0d", names[i], phases[i]);
+    tb_check(phases[i] > 0, $sformatf("no write to row 1 %s", names[i]));
+  end
+  finish_soft_test(m);
+endtask
+
 //-------------------------------------------------------------------------------------------------
 function automatic bit is_repair_test(string name);
   /*verilator no_inline_task*/
@@ -1656,13 +1896,32 @@ function automatic bit is_repair_test(string name);
     "infield_sw_repair_staying_row", "infield_sw_repair_after_boundary", "sw_repair_row_range",
     "sw_repair_over_budget", "sw_repair_release_busy", "infield_dirty_member",
     "infield_rerun_ucode_write", "infield_soft_repair_commit", "sw_repair_rst_ctrl",
-    "infield_memrst_row_repair", "infield_soft_repair_column_time":
+    "infield_memrst_row_repair", "infield_soft_repair_column_time",
+    "infield_repair_write_sweep":
+      return 1'b1;
+    default: return is_live_test(name);
+  endcase
+endfunction
+
+// The followed variants of the soft repair tests
+function automatic bit is_live_test(string name);
+  /*verilator no_inline_task*/
+  case (name)
+    "infield_soft_repair_writes", "infield_soft_repair_exhausted_writes",
+    "infield_soft_repair_spare_fail_writes", "infield_soft_repair_in_spare_writes",
+    "infield_soft_repair_after_rst_writes", "infield_window_edge_soft_repair_writes",
+    "infield_retention_select_writes", "infield_cm_time_soft_repair_writes",
+    "infield_soft_repair_column_time_writes":
       return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
 
 task automatic run_repair_test(string name);
+  if (is_live_test(name)) begin
+    live_writes = 1'b1;
+    name = name.substr(0, name.len() - 8);
+  end
   case (name)
     "infield_soft_repair": test_infield_soft_repair();
     "infield_soft_repair_exhausted": test_infield_soft_repair_exhausted();
@@ -1695,6 +1954,7 @@ task automatic run_repair_test(string name);
     "sw_repair_rst_ctrl": test_sw_repair_rst_ctrl();
     "infield_memrst_row_repair": test_infield_memrst_row_repair();
     "infield_soft_repair_column_time": test_infield_soft_repair_column_time();
+    "infield_repair_write_sweep": test_infield_repair_write_sweep();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
