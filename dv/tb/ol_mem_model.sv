@@ -58,7 +58,7 @@ module ol_mem_model #(
     int     state;
     int     value;
     longint hold;
-    longint last_write;
+    longint loaded;
   } fault_t;
 
   // State
@@ -71,6 +71,7 @@ module ol_mem_model #(
   fault_t    faults_q   [$];
   int        retention_count = 0;
   longint    cycle_q = 0;
+  longint    last_access_q = 0;
 
   // Declaration initializers run before any initial block, so a testbench that loads faults at
   // time zero never races them. Only the output is set here.
@@ -125,14 +126,6 @@ module ol_mem_model #(
   function automatic void force_cell(int cell_id, bit value);
     if (stuck_value(cell_id) < 0) begin
       raw_set(cell_id, value);
-    end
-  endfunction
-
-  function automatic void mark_written(int cell_id);
-    foreach (faults_q[i]) begin
-      if (faults_q[i].kind == KIND_RET && faults_q[i].cell_id == cell_id) begin
-        faults_q[i].last_write = cycle_q;
-      end
     end
   endfunction
 
@@ -224,7 +217,6 @@ module ol_mem_model #(
           if (stuck < 0) begin
             raw_set(cells[i], event_now[count]);
           end
-          mark_written(cells[i]);
           count++;
         end
       end
@@ -293,12 +285,15 @@ module ol_mem_model #(
     return word;
   endfunction
 
-  // A retention cell decays in the first cycle that is its hold time after its last write,
-  // before that cycle's access, so a read exactly then already sees the decay.
+  // A retention cell decays once the macro has been idle for its hold time, counted from the
+  // last access or poke, or from the fault's load if that is later. The decay comes before the
+  // access of the cycle in which the hold time is reached.
   function automatic void retain();
     bit flipped = 1'b0;
     foreach (faults_q[i]) begin
-      if (faults_q[i].kind == KIND_RET && cycle_q - faults_q[i].last_write >= faults_q[i].hold &&
+      if (faults_q[i].kind == KIND_RET &&
+          cycle_q - (last_access_q > faults_q[i].loaded ? last_access_q : faults_q[i].loaded) >=
+          faults_q[i].hold &&
           stuck_value(faults_q[i].cell_id) < 0 &&
           raw_get(faults_q[i].cell_id) == faults_q[i].value[0]) begin
         raw_set(faults_q[i].cell_id, !faults_q[i].value[0]);
@@ -316,6 +311,9 @@ module ol_mem_model #(
     if (retention_count > 0) begin
       retain();
     end
+    if (men_i) begin
+      last_access_q = cycle_q;
+    end
     if (men_i && wen_i && !ren_i) begin
       write_word(int'(addr_i) & (WORDS - 1), din_i, bm_i);
     end else if (men_i && ren_i && !wen_i) begin
@@ -326,9 +324,7 @@ module ol_mem_model #(
   // Backdoor, straight to the array cells
   function automatic void poke(int addr, logic [63:0] data);
     data_q[addr&(WORDS-1)] = data & WIDTH_MASK;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      mark_written((addr & (WORDS - 1)) * 64 + bit_index);
-    end
+    last_access_q = cycle_q;
   endfunction
 
   function automatic logic [63:0] peek(int addr);
@@ -612,7 +608,7 @@ module ol_mem_model #(
         mark_hot(own_faults[i].victim);
       end
       if (own_faults[i].kind == KIND_RET) begin
-        own_faults[i].last_write = cycle_q;
+        own_faults[i].loaded = cycle_q;
         retention_count++;
       end
       faults_q.push_back(own_faults[i]);
