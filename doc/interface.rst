@@ -793,6 +793,15 @@ the macro only in a cycle with no functional request at the collar. When functio
 have blocked a pending test-side operation for two consecutive cycles, the collar holds
 ``func_ready_o`` low for one cycle and issues that operation.
 
+A functional write to a window word is never lost. A write accepted before the word's save read
+is issued reaches the macro and is saved with the word. A write accepted after it updates the
+shadow entry once the save data has arrived, and the restore carries it. Faulty cells act on the save read and the restore write as on any
+macro access, and never on the shadow entry. So a redirected word reads back exactly what was
+written to it, and after a soft repair the spare row receives the shadow entry as it stands at
+the restore. For example, a word on a cell stuck at 1 that is written with 0 before its save is
+saved with the 1, and the spare row then holds the 1 until the word is written again. Written
+with 0 after its save, the same word reads 0 while redirected and keeps the 0 in the spare.
+
 Soft repair
 ~~~~~~~~~~~
 

@@ -65,13 +65,20 @@ Weaknesses
      - Memories with coupling, decoder or retention faults never run in-field, MISR is never
        combined with BIRA or fail logging, and soft repair and software repair in service are
        not drawn.
-   * - Functional writes to faulty words are not exercised during in-field repairs
-     - The soft repair and window tests keep random writes off every word that holds a fault or
-       may be moved by a repair while a run is active, so that the reference model's values stay
-       exact. Reads of those words are checked, and writes to them happen only between runs.
-       Reads of words on retention cells are not compared in ``infield_retention_select``,
-       because the macro model lets them decay with time and the reference model only at a
-       pause.
+   * - Functional writes to faulty words are not exercised in software repair and window corner
+       tests
+     - The soft repair tests have followed variants (``*_writes`` and
+       ``infield_repair_write_sweep``) whose random writes reach every word. The software repair
+       tests in service (``sw_repair_in_service``, ``sw_repair_live_window``), the abort and
+       reset tests around a window and the collar's unit test ``soft_walk`` still keep writes off
+       the words that hold a fault or that a repair may move. The model can follow a software
+       request (``olm_live_sw_repair``), but no test uses it yet.
+   * - The followed walks take the interleaving from the pins
+     - The model applies functional and test operations in the order the macro pins show them.
+       That order is free by the specification, and the model checks each test operation against
+       its own sequence, but a collar that served a functional access at the wrong moment and
+       showed it consistently at the pins would be followed rather than caught. The shadow and
+       redirect checks of the functional monitor still apply.
    * - The layout covers one memory
      - ``make pnr`` lays out memory 0 of the mixed geometry (4,096 words of 32 bits, two request
        and two return stages) in two SRAM macros. Collars with no request or return stage, the

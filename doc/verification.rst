@@ -90,6 +90,24 @@ entries by operation and then by memory.
      - 1 when a fault sits on the word's array cells or on the spare cells it maps to now.
    * - ``olm_set_infield_log(enable)``
      - Later walks append their failing compares to the fail log, which they do not clear.
+   * - ``olm_live_begin(mem)``, ``olm_live_end(mem)``
+     - Start and stop following a memory operation by operation (see Followed walks).
+       ``olm_live_end`` returns -1 while a word is still redirected or a request is waiting.
+   * - ``olm_live_walk(mem, alg, background, either_down, soft)``, ``olm_live_walk_end(mem)``
+     - Start a followed walk, clearing the memory's record as ``olm_run_infield_soft`` does, and
+       end it. ``olm_live_walk_end`` returns the number of passes, or -1 when words are left
+       redirected.
+   * - ``olm_live_test_op(mem, addr, we, data, mask)``
+     - One test-side macro operation as the pins show it. Returns -1 when it is not the one the
+       model expects.
+   * - ``olm_live_write(mem, addr, data, bmask)``, ``olm_live_read(mem, addr)``
+     - A functional write or read of a followed memory, to the shadow entry of a redirected word
+       and to the array otherwise.
+   * - ``olm_live_cut(mem)``
+     - Let the pass in progress end early, for an abort or a controller reset.
+   * - ``olm_live_sw_repair(mem, row)``, ``olm_live_sw_result(mem)``
+     - A free-row software request on a followed memory, and the entry it took (-1 none free, -2
+       row already in a spare, -3 not served yet).
    * - ``olm_select(index)``
      - Switch to the model state of instance 0 to 3 of the chain testbench. Every state holds
        all of the above. State 0 is the one in use at start, and a state selected for the first
@@ -119,7 +137,44 @@ starts it, so a word that a repair moves between two differently faulty places c
 value until the hardware has moved it. The testbench takes a snapshot of every word before the
 prediction, and a word whose predicted value differs afterwards may read the old value until the
 new one has been seen once. Random writes keep off such words and off every word that
-``olm_fault_word`` names while a run can move them, so the expected values stay exact.
+``olm_fault_word`` names while a run can move them, so the expected values stay exact. The
+followed walks below lift that restriction.
+
+Followed walks
+~~~~~~~~~~~~~~
+
+The prediction above runs the whole walk before the hardware starts it, so it cannot know
+whether a functional write reaches a word before its save, while it is redirected or after its
+restore. The tests named ``*_writes`` and ``infield_repair_write_sweep`` therefore let the model
+follow the memory instead. The testbench hands every test-side macro operation to
+``olm_live_test_op`` in the cycle order of the macro pins, and every functional write and read in
+between to ``olm_live_write`` and ``olm_live_read``. The model keeps its own redirect state and
+shadow entry per word:
+
+- A test read of a word in service is its save. The shadow entry takes the value read through the
+  current mapping and every fault.
+- A pass starts once exactly the eight words of a new window are redirected. Its operations must
+  then come in the order the program gives, and the model checks each one (address, read or
+  write, and the data of a write) before it applies it and makes the compares.
+- At the end of a pass with failing compares and soft repair on, the failing rows take their
+  spares as in the whole walk, and a rerun pass is expected.
+- A test write of a redirected word outside a pass is its restore. Its data must equal the shadow
+  entry with a full mask, and it is written through the mapping of that moment.
+- A functional write of a redirected word updates the shadow entry with its bit mask, and any
+  other functional access goes to the array with every fault.
+
+Only the interleaving of functional and test operations comes from the hardware, which the
+specification leaves free. The data, the order of the test operations, the compares, the
+verdict, the first-fail record and the soft repair come from the model, and the testbench reads
+them once the walk has ended. Because the model follows the pins in order, it is exact also for
+a fault whose effect depends on the interleaving. The in-field section of the interface
+specification keeps such faults (coupling across a window edge) to offline tests, so the new
+tests place none. Their fault lists couple cells of one row at most, and a row always sits in
+one window.
+
+Random writes of the followed tests keep off no word. A third of them go to the rows that hold a
+fault, so the faulty rows and the rows that a repair moves are written before their save, while
+they are redirected and after their restore.
 
 The fail map of a memory collects, per row, the bits that failed in its last run. The exhaustive
 search tries no spare I/O and then every bit in ascending order, and takes the first choice that
@@ -194,6 +249,17 @@ unknown values, which a real macro would not accept either.
 Both models start with every spare cell at zero. The specification leaves spare contents
 undefined until written, and zero keeps the two models in step.
 
+Both models let a retention cell decay only while its macro is idle. The macro model counts the
+cycles since the macro's last access or poke (or since the fault was loaded, if that is later),
+and flips every retention cell that holds its ``VALUE`` before the access of the cycle in which
+the count reaches ``T``. The reference model has no clock. The only idle stretches it knows are
+the pauses of the retention pass, where the macro has seen no access for ``RET_DELAY`` cycles
+plus the few cycles that the engine takes to drain its writes, so it flips the cells whose ``T``
+is at most ``RET_DELAY``. The two therefore agree when every ``T`` is either at most
+``RET_DELAY``, or longer than the drain and than any other idle stretch of the test. Functional
+traffic in service and the walk's own operations keep an in-field macro busy, so retention cells
+never decay in a window. The case files use 40,000 cycles.
+
 Fuse box model
 --------------
 
@@ -256,13 +322,8 @@ reaches no cell, and the AND of both cells for an extra-cell address. Reads have
 effects. Backdoor pokes apply no fault, so a preload can break a state coupling until the next write
 to a word that holds a fault.
 
-A retention fault turns its cell from ``v`` to ``!v`` once the cell has not been written for its
-hold time ``T``. The macro model counts clock cycles from each write of the cell and applies the
-decay before the access of the cycle in which ``T`` is reached, so a read exactly ``T`` cycles
-after the write already sees it. The reference model has no clock and applies the decay only at
-the pauses of the retention pass, when ``T`` is at most ``RET_DELAY``. The two agree as long as a
-test picks every ``T`` either at most ``RET_DELAY`` or longer than any run of the test, and the
-case files use 40,000 cycles for that reason.
+A retention fault turns its cell from ``v`` to ``!v`` once its macro has been idle for the hold
+time ``T`` (see Macro model for the exact rule).
 
 Fault lists
 -----------
@@ -1890,8 +1951,8 @@ fixed.
      - ``ALG.select = 3`` with ``RET_DELAY`` above 40,000, soft repair on, ``retention`` and
        ``sa1``. Each window runs w0, r0, w1, r1 without a pause, so the retention faults stay
        hidden, ``sa1`` fails at element 1 and row 0x297 is repaired with one rerun of 32
-       operations, within 220,000 cycles. The two words of the retention list are not compared,
-       because the macro model lets their cells decay with time.
+       operations, within 220,000 cycles. Reads of the two words of the retention list are
+       compared too, since neither model lets a busy macro's cells decay.
      - passing
    * - ``infield_cm_time_soft``, ``infield_cm_time_soft_repair``
      - 1, 16
@@ -1907,6 +1968,28 @@ fixed.
        window finds no free entry, and the walk stays within 220,000 cycles and a wait of four.
        Prints ``MEASURED infield_soft_column_cycles=N max_wait=W``.
      - passing (193,262 cycles at 1, 194,394 at 16, longest wait 1)
+   * - ``infield_soft_repair_writes``, ``infield_soft_repair_exhausted_writes``,
+       ``infield_soft_repair_spare_fail_writes``, ``infield_soft_repair_in_spare_writes``,
+       ``infield_soft_repair_after_rst_writes``, ``infield_window_edge_soft_repair_writes``,
+       ``infield_retention_select_writes``, ``infield_cm_time_soft_repair_writes``,
+       ``infield_soft_repair_column_time_writes``
+     - 1, 16
+     - The test without ``_writes``, with the memory followed by the model (see Followed walks).
+       Random writes reach every word, a third of them in the rows that hold a fault. Every
+       test-side operation is checked against the model, and so are every functional read, the
+       verdict, the record, the soft repair and the repair outputs.
+     - passing
+   * - ``infield_repair_write_sweep``
+     - 1, 16
+     - ``soft_first_window`` with soft repair, followed, in 12 walks with ``mem_rst_ni`` between
+       them. From the first save read to the restore of row 1 in the slide to base 8, a write goes
+       to row 1 or to the words on either side of it every 12 cycles, at a phase that moves by one
+       cycle per walk, so every cycle offset of the save, the update, the rerun and the restore
+       gets a write. A third of the writes are followed by a read. The writes to row 1 are
+       counted before its save, in the save's cycles, before the update, in the rerun, after it
+       and after the restore, and each count must be above zero. Row 1 reads back after every
+       walk.
+     - passing
    * - ``infield_sw_repair_staying_row``
      - 1, 16
      - A free-row request issued when the walk saves the row as entering words, then an abort
