@@ -474,7 +474,10 @@ effects within one write, the fault-list checks, the exhaustive search on hand-m
 separation of the instance states. The in-field cases cover the spare taken per failing row, two
 rows in one window, both entries in use, a fail in a spare row in use, a failing rerun, the
 window-edge fault, the retention program in a window and free-row software repair, each with the
-repair words and the functional values before and after. It also runs every case file. It is
+repair words and the functional values before and after. Followed walks are checked against the whole walk
+on ``soft_two_rows`` with no traffic, and by hand on ``sa1`` and ``tf_down`` for writes before
+the save, while redirected (with a bit mask) and after the restore, with and without soft repair,
+and for refused operations. It also runs every case file. It is
 built with any C99 compiler and takes the case folder as its
 argument, for example:
 
