@@ -70,9 +70,62 @@ if {$opt(-stages) ne ""} {
 report_results > $opt(-out)/results.rpt
 report_cell_usage > $opt(-out)/area.rpt
 report_checks -path_count 20 > $opt(-out)/timing.rpt
+report_estimate -path_count 4 > $opt(-out)/estimate.rpt
 write_netlist $opt(-out)/$opt(-top).v
 
+proc read_file {path} {
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  return $text
+}
+
+# Paths between clocks, one report per pair of clocks
+set crossings {}
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    set from [get_name $launch]
+    set to [get_name $capture]
+    if {$from eq $to} {
+      continue
+    }
+    set report $opt(-out)/timing_${from}_to_${to}.rpt
+    report_checks -from $launch -to $capture -path_count 20 > $report
+    set worst none
+    foreach {match slack} [regexp -all -inline {slack (-?[0-9.]+)} [read_file $report]] {
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    lappend crossings "$from to $to" $worst
+  }
+}
+
+# The estimate's paths, worst first
+set estimates {}
+foreach {match from to slack} [regexp -all -inline -line \
+    {^Path from (\S+) to (\S+): .*, slack (-?[0-9.]+)$} [read_file $opt(-out)/estimate.rpt]] {
+  lappend estimates [list $slack $from $to]
+}
+if {[llength $estimates] == 0} {
+  puts stderr "synth.tcl: no path in estimate.rpt"
+  exit 1
+}
+set estimates [lsort -real -index 0 $estimates]
+
 set slack [sta::worst_slack -max]
+set summary [open $opt(-out)/results.rpt a]
+puts $summary [format "static worst slack %.4f" $slack]
+puts $summary [format "estimate worst slack %.3f" [lindex $estimates 0 0]]
+foreach path [lrange $estimates 0 2] {
+  lassign $path path_slack from to
+  puts $summary [format "estimate path %s -> %s slack %.3f" $from $to $path_slack]
+}
+foreach {pair worst} $crossings {
+  puts $summary "crossing $pair worst slack $worst"
+}
+close $summary
+
 if {$slack < 0} {
   puts stderr "synth.tcl: the clock is missed, worst slack $slack"
   exit 1

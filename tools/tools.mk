@@ -40,9 +40,9 @@ define run-synthesis
 $(SYNTH_EXE) --run-record $(SYNTH_OUT)/run.json tools/synth.tcl $(SYNTH_ARGS) \
   > $(SYNTH_OUT)/synth.log 2>&1 || \
   { grep -E '^(ERROR|Warning)' $(SYNTH_OUT)/synth.log; tail -n 5 $(SYNTH_OUT)/synth.log; exit 1; }
-@grep -h '^Note: \[FLOW-04[012]\]' $(SYNTH_OUT)/synth.log
+@grep -h '^Note: \[FLOW-04[0126]\]' $(SYNTH_OUT)/synth.log
 @grep -v '^#' $(SYNTH_OUT)/results.rpt
-@echo "reports in $(SYNTH_OUT): results.rpt, area.rpt, timing.rpt"
+@echo "reports in $(SYNTH_OUT): results.rpt, area.rpt, timing.rpt, timing_*_to_*.rpt, estimate.rpt"
 endef
 
 # versions
@@ -122,8 +122,8 @@ define run-gate-test
 $(SYNTH_EXE) --run-record $(PNR_OUT)/gate/run.json tools/synth.tcl $(GATE_SYNTH_ARGS) \
   > $(PNR_OUT)/gate/synth.log 2>&1 || { tail -n 5 $(PNR_OUT)/gate/synth.log; exit 1; }
 sed 's/^module $(TOP)(/module $(TOP)_gate(/' $(PNR_OUT)/gate/$(TOP).v > $(PNR_OUT)/gate/$(TOP)_gate.v
-printf '%s\n' +incdir+$(abspath rtl) $(abspath rtl/ol_pkg.sv) $(abspath $(GATE_SHELL)) \
-  $(abspath $(PNR_OUT)/gate/$(TOP)_gate.v) $(STDCELL_MODELS) > $(PNR_OUT)/gate/gate.f
+printf '%s\n' +define+OL_GATE_MEMS=$(GATE_CONFIG) +incdir+$(abspath rtl) $(abspath rtl/ol_pkg.sv) \
+  $(abspath $(GATE_SHELL)) $(abspath $(PNR_OUT)/gate/$(TOP)_gate.v) $(STDCELL_MODELS) > $(PNR_OUT)/gate/gate.f
 $(GATE_SIM) --top tb -F $(TB_F) $(MODEL_C) -GNUM_MEMS=$(GATE_CONFIG) --seed $(GATE_SEED) \
   -initreg random:$(GATE_SEED) +test=$(GATE_TEST) +seed=$(GATE_SEED) > $(PNR_OUT)/gate/test.log 2>&1; \
   status=$$?; tail -n 3 $(PNR_OUT)/gate/test.log; \
