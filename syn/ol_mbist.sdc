@@ -4,9 +4,24 @@
 create_clock -name clk_i -period 15.625 [get_ports clk_i]
 create_clock -name tck_i -period 62.5 [get_ports tck_i]
 
-# TCK comes from the tester or the JTAG host with no phase relation to the
-# core clock, and the TAP crosses into the core through synchronizers only.
-set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks tck_i]
+# TAP crossing
+# TCK has no phase relation to the core clock. The request and acknowledge
+# of the handshake go through two-flop synchronizers, whose first flops are
+# the only false paths here. The access word and the returned data cross
+# without one, because the handshake holds them for at least two cycles of
+# the receiving clock before they are sampled. Their paths are bounded to one
+# period of the core clock, clock latency ignored, so that a long route cannot
+# outlast the handshake. Any other path between the clocks is timed as if the
+# clocks were related, to show it up.
+set tap_sync_cells [get_cells -hierarchical {*u_tap.u_req_sync.* *u_tap.u_ack_sync.* *u_tap.u_rst_sync.*}]
+set tap_access_cells [get_cells -hierarchical {*u_tap.write_q* *u_tap.addr_q* *u_tap.wdata_q*}]
+set tap_request_cells [get_cells -hierarchical *u_tap.host_req_q*]
+set tap_result_cells [get_cells -hierarchical {*u_tap.core_error_q* *u_tap.core_rdata_q*}]
+set tap_status_cells [get_cells -hierarchical {*u_tap.error_q* *u_tap.rdata_q*}]
+
+set_false_path -to $tap_sync_cells
+set_max_delay 15.625 -ignore_clock_latency -from $tap_access_cells -to $tap_request_cells
+set_max_delay 15.625 -ignore_clock_latency -from $tap_result_cells -to $tap_status_cells
 
 # port groups
 set jtag_inputs [get_ports {tms_i tdi_i trst_ni}]

@@ -32,12 +32,15 @@ def main():
     lines = text.splitlines() if text is not None else []
     clocks = {}
     corners = {}
+    crossings = {}
     counts = {}
     for line in lines:
         if match := re.fullmatch(r"clock (\S+) period ([-0-9.]+)", line):
             clocks[match[1]] = float(match[2])
         elif match := re.fullmatch(r"corner (\S+) setup (\S+) hold (\S+)", line):
             corners[match[1]] = (match[2], match[3])
+        elif match := re.fullmatch(r"crossing (\S+) (\S+) (\S+) setup (\S+) hold (\S+)", line):
+            crossings[(match[1], match[2], match[3])] = (match[4], match[5])
         elif match := re.fullmatch(r"(constraint gaps|unrouted nets) (\d+)", line):
             counts[match[1]] = int(match[2])
         elif not line.startswith("constraint gap: "):
@@ -61,6 +64,22 @@ def main():
                 figures[f"{kind} slack, {corner} corner (ns)"] = f"{slack:.2f}"
                 if slack < 0:
                     failures.append(f"{corner} {kind} slack {slack} ns")
+        # The TAP crossing must be timed both ways, at every corner.
+        for corner in CORNERS:
+            for launch, capture in (("tck_i", "clk_i"), ("clk_i", "tck_i")):
+                key = (corner, launch, capture)
+                if key not in crossings:
+                    failures.append(f"no crossing figures from {launch} to {capture} at {corner}")
+                    continue
+                for kind, value in zip(("setup", "hold"), crossings[key]):
+                    try:
+                        slack = float(value)
+                    except ValueError:
+                        failures.append(f"{launch} to {capture} {kind} slack at {corner} is '{value}'")
+                        continue
+                    figures[f"{launch} to {capture} {kind}, {corner} (ns)"] = f"{slack:.2f}"
+                    if slack < 0:
+                        failures.append(f"{launch} to {capture} {kind} slack {slack} ns at {corner}")
         for name in ("constraint gaps", "unrouted nets"):
             if name not in counts:
                 failures.append(f"no count of {name}")

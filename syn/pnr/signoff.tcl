@@ -2,9 +2,10 @@
 
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
-proc worst_slack {delay corner} {
+proc worst_slack {delay corner args} {
   with_output_to_variable text {
-    report_checks -path_delay $delay -scenes $corner -group_path_count 1 -format end -digits 4
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 -format end -digits 4 \
+      {*}$args
   }
   set worst ""
   foreach {match slack} [regexp -all -inline {(-?[0-9.]+) \((?:MET|VIOLATED)\)} $text] {
@@ -27,6 +28,26 @@ foreach clock [all_clocks] {
 foreach corner $::env(CORNERS) {
   puts $report "corner $corner setup [worst_slack max $corner] hold [worst_slack min $corner]"
 }
+
+# Paths between the clocks, which the TAP crossing's bounds keep timed
+set crossing_report [open $::env(REPORTS_DIR)/6_crossing.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach launch [all_clocks] {
+    foreach capture [all_clocks] {
+      if {$launch eq $capture} {
+        continue
+      }
+      set pair [list -from $launch -to $capture]
+      puts $report [format "crossing %s %s %s setup %s hold %s" $corner [get_name $launch] \
+        [get_name $capture] [worst_slack max $corner {*}$pair] [worst_slack min $corner {*}$pair]]
+      with_output_to_variable paths {
+        report_checks -path_delay min_max -scenes $corner -group_path_count 5 -digits 4 {*}$pair
+      }
+      puts $crossing_report "Corner $corner, [get_name $launch] to [get_name $capture]\n$paths"
+    }
+  }
+}
+close $crossing_report
 
 # Every port needs both a min and a max delay, and every endpoint a check.
 with_output_to_variable gaps {
