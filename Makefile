@@ -46,7 +46,7 @@ PYTHON = python3
 SBY = sby
 YOSYS = yosys
 
-# layout of one memory in SRAM macros, outside CI
+# layout of two memories in SRAM macros, outside CI
 PNR_TOP = ol_mbist_macro
 PNR_LIST = syn/ol_mbist_macro.f
 PNR_CONFIG = syn/pnr/config.mk
@@ -57,7 +57,7 @@ PNR_SYNTH_LEFS = $(SYNTH_LEFS) $(foreach macro,$(PNR_MACROS),$(PDK_SRAM)/lef/$(m
 EQUIV_TIMEOUT = 1800
 
 # the synthesized netlist in the testbench, at the configuration laid out
-GATE_CONFIG = 1
+GATE_CONFIG = 2
 GATE_TEST = march_cm_basic
 GATE_SEED = 1
 GATE_SHELL = syn/ol_mbist_gate.sv

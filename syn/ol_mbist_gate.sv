@@ -1,11 +1,12 @@
 // Shell that lets the testbench run the synthesized netlist in place of ol_mbist. The
 // netlist is built for one parameter set and renamed ol_mbist_gate, so the shell stops the
-// elaboration when the testbench asks for another.
+// elaboration when the testbench asks for another. OL_GATE_MEMS is the NUM_MEMS of the netlist,
+// defined by the build.
 
 module ol_mbist
   import ol_pkg::*;
 #(
-    parameter int unsigned NUM_MEMS = 1,
+    parameter int unsigned NUM_MEMS = `OL_GATE_MEMS,
     parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
 ) (
     // Clocks and resets
@@ -70,8 +71,10 @@ module ol_mbist
     output logic [NUM_MEMS-1:0][  IO_IDX_W-1:0]                mem_rep_io_o
 );
 
-  if (NUM_MEMS != 1 || GEOM != GEOM_MIXED) begin : g_bad_config
-    $error("ol_mbist: the netlist is built for NUM_MEMS = 1 and the mixed geometry");
+  localparam int unsigned GATE_MEMS = `OL_GATE_MEMS;
+
+  if (NUM_MEMS != GATE_MEMS || GEOM != GEOM_MIXED) begin : g_bad_config
+    $error("ol_mbist: the netlist is built for NUM_MEMS = %0d and the mixed geometry", GATE_MEMS);
   end
 
   ol_mbist_gate u_gate (.*);

@@ -1,11 +1,13 @@
 // Olivenite-MBIST with its memories built from the IHP SG13G2 SRAM macros, for layout.
-// Each collar drives its own macro wrapper and the repair outputs leave as ports, because
-// the macros have no spare rows or columns of their own.
+// The default build has the first two memories of the mixed geometry: 4,096 words of 32 bits
+// behind two request and two return stages, and 256 words of 8 bits with no stage. Each collar
+// drives its own macro wrapper and the repair outputs leave as ports, because the macros have no
+// spare rows or columns of their own.
 
 module ol_mbist_macro
   import ol_pkg::*;
 #(
-    parameter int unsigned NUM_MEMS = 1,
+    parameter int unsigned NUM_MEMS = 2,
     parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
 ) (
     // Clocks and resets

@@ -1,10 +1,11 @@
 // Reset from unknown state for the synthesized netlist: every control output must be known
-// from the last cycle of reset on, with the registers starting at x.
+// from the last cycle of reset on, with the registers starting at x. OL_GATE_MEMS is the
+// NUM_MEMS of the netlist, defined by the build.
 
 module ol_mbist_reset_tb;
   import ol_pkg::*;
 
-  localparam int unsigned NUM_MEMS = 1;
+  localparam int unsigned NUM_MEMS = `OL_GATE_MEMS;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 400;
 
@@ -94,7 +95,9 @@ module ol_mbist_reset_tb;
   );
 
   // Control outputs
-  logic [15:0] controls;
+  localparam int unsigned CONTROL_W = 7 + NUM_MEMS * (7 + SPARE_ROWS);
+
+  logic [CONTROL_W-1:0] controls;
 
   assign controls = {
     tdo_en,

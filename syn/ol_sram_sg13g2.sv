@@ -1,8 +1,9 @@
-// One memory of 4,096 words built from the IHP SG13G2 single-port SRAM macros
+// One memory built from the IHP SG13G2 single-port SRAM macros
 //
-// A word is split into 16-bit slices, one RM_IHPSG13_1P_4096x16_c3_bm_bist macro per slice, all
-// sharing the address and the enables. Any other geometry stops the elaboration, because it has
-// not been laid out.
+// A word is split into slices of the macro's width, all sharing the address and the enables.
+// Memories of 4,096 words use RM_IHPSG13_1P_4096x16_c3_bm_bist and memories of 256 words
+// RM_IHPSG13_1P_256x8_c3_bm_bist. Any other geometry stops the elaboration, because it has not
+// been laid out.
 
 `include "ol_assert.svh"
 
@@ -20,10 +21,10 @@ module ol_sram_sg13g2 #(
     output logic [    WIDTH-1:0] dout_o
 );
 
-  localparam int unsigned SLICE_W = 16;
+  localparam int unsigned SLICE_W = (ADDR_BITS == 8) ? 8 : 16;
   localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
 
-  if (ADDR_BITS != 12 || WIDTH % SLICE_W != 0) begin : g_bad_geometry
+  if (!(ADDR_BITS inside {8, 12}) || WIDTH % SLICE_W != 0) begin : g_bad_geometry
     $error("ol_sram_sg13g2: no macro for %0d words of %0d bits", 2 ** ADDR_BITS, WIDTH);
   end
 
@@ -32,25 +33,47 @@ module ol_sram_sg13g2 #(
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     localparam int unsigned LSB = s * SLICE_W;
 
-    RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
-        .A_CLK      (clk_i),
-        .A_MEN      (men_i),
-        .A_WEN      (wen_i),
-        .A_REN      (ren_i),
-        .A_ADDR     (addr_i),
-        .A_DIN      (din_i[LSB+:SLICE_W]),
-        .A_DLY      (1'b1),
-        .A_DOUT     (dout_o[LSB+:SLICE_W]),
-        .A_BM       (bm_i[LSB+:SLICE_W]),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
+    if (ADDR_BITS == 8) begin : g_256x8
+      RM_IHPSG13_1P_256x8_c3_bm_bist u_macro (
+          .A_CLK      (clk_i),
+          .A_MEN      (men_i),
+          .A_WEN      (wen_i),
+          .A_REN      (ren_i),
+          .A_ADDR     (addr_i),
+          .A_DIN      (din_i[LSB+:SLICE_W]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (dout_o[LSB+:SLICE_W]),
+          .A_BM       (bm_i[LSB+:SLICE_W]),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0)
+      );
+    end else begin : g_4096x16
+      RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
+          .A_CLK      (clk_i),
+          .A_MEN      (men_i),
+          .A_WEN      (wen_i),
+          .A_REN      (ren_i),
+          .A_ADDR     (addr_i),
+          .A_DIN      (din_i[LSB+:SLICE_W]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (dout_o[LSB+:SLICE_W]),
+          .A_BM       (bm_i[LSB+:SLICE_W]),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0)
+      );
+    end
   end
 
   // Enables

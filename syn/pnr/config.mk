@@ -1,4 +1,4 @@
-# Layout of ol_mbist_macro on IHP SG13G2, one memory of 4,096 words in two macros
+# Layout of ol_mbist_macro on IHP SG13G2, two memories in three SRAM macros
 
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -12,7 +12,7 @@ export SDC_FILE = $(PNR_DIR)../ol_mbist.sdc
 
 # SRAM macros
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS = RM_IHPSG13_1P_4096x16_c3_bm_bist
+SRAM_MACROS = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_256x8_c3_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
