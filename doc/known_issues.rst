@@ -44,9 +44,12 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The multi-bit TCK-to-core crossing relies on its handshake
-     - The timing constraints give the crossing's data no maximum-delay bound, because the clock
-       groups are asynchronous.
+   * - The TAP crossing is checked by static timing and simulation only
+     - The access word and the returned data are bounded to one core clock period in the timing
+       constraints, and the bound is met in synthesis and at both layout corners, but no
+       structural crossing check is run. That the handshake holds the data steady while it is
+       sampled is checked only by the TAP's assertions in simulation, and the bound leaves the
+       two clock trees' latencies out.
    * - The proved restore bound is looser than the steal rule gives
      - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
        window, where reasoning over the steal rule gives 2 and 24. The tighter bound needs an
@@ -72,10 +75,12 @@ Weaknesses
        Reads of words on retention cells are not compared in ``infield_retention_select``,
        because the macro model lets them decay with time and the reference model only at a
        pause.
-   * - The layout covers one memory
-     - ``make pnr`` lays out memory 0 of the mixed geometry (4,096 words of 32 bits, two request
-       and two return stages) in two SRAM macros. Collars with no request or return stage, the
-       other geometries and the sixteen-memory build are timed only by ``make synth``.
+   * - The layout covers two memories
+     - ``make pnr`` lays out memories 0 and 1 of the mixed geometry, 4,096 words of 32 bits with
+       two stages each way in two SRAM macros and 256 words of 8 bits with no stage in one.
+       Collars with one stage, the other geometries and the sixteen-memory build are timed only
+       by ``make synth``, whose estimate of the layout leaves the sixteen-memory build 0.01 ns of
+       slack on its worst path (into ``mem_din_o`` of memory 4, which has no request stage).
    * - The equivalence check of the layout does not look at glitches or crossings
      - It runs with two clocks, so glitches on clocks and resets and the crossings between
        ``clk_i`` and ``tck_i`` are not checked by it.
