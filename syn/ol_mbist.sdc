@@ -5,14 +5,11 @@ create_clock -name clk_i -period 15.625 [get_ports clk_i]
 create_clock -name tck_i -period 62.5 [get_ports tck_i]
 
 # TAP crossing
-# TCK has no phase relation to the core clock. The request and acknowledge
-# of the handshake go through two-flop synchronizers, whose first flops are
-# the only false paths here. The access word and the returned data cross
-# without one, because the handshake holds them for at least two cycles of
-# the receiving clock before they are sampled. Their paths are bounded to one
-# period of the core clock, clock latency ignored, so that a long route cannot
-# outlast the handshake. Any other path between the clocks is timed as if the
-# clocks were related, to show it up.
+# The access word and the returned data cross without a synchronizer, because
+# the handshake holds them steady until they are sampled.
+# They are bounded to one clk_i period with clock latency left out, and only
+# the synchronizers' flops are false paths, so any other path between the
+# clocks is timed as if they were related and shows up in the reports.
 set tap_sync_cells [get_cells -hierarchical {*u_tap.u_req_sync.* *u_tap.u_ack_sync.* *u_tap.u_rst_sync.*}]
 set tap_access_cells [get_cells -hierarchical {*u_tap.write_q* *u_tap.addr_q* *u_tap.wdata_q*}]
 set tap_request_cells [get_cells -hierarchical *u_tap.host_req_q*]

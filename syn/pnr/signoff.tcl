@@ -29,7 +29,7 @@ foreach corner $::env(CORNERS) {
   puts $report "corner $corner setup [worst_slack max $corner] hold [worst_slack min $corner]"
 }
 
-# Paths between the clocks, which the TAP crossing's bounds keep timed
+# paths between the clocks
 set crossing_report [open $::env(REPORTS_DIR)/6_crossing.rpt w]
 foreach corner $::env(CORNERS) {
   foreach launch [all_clocks] {
