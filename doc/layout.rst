@@ -42,8 +42,8 @@ sixteen memories at two corners would take far longer than a release check shoul
 memories cover both ends of the stage range with the same controller, register file and TAP as
 the full build. The controller keeps its per-memory state for sixteen memories whatever
 ``NUM_MEMS`` is, which is why even this build has about 37,000 cells after synthesis. Collars
-with one stage and the other geometries are timed only by ``make synth`` (see
-``known_issues.rst``).
+with one stage and the other geometries are timed only by ``make synth`` (see the known issues,
+section Weaknesses).
 
 Macro settings
 --------------
@@ -86,7 +86,7 @@ Flow
 to ``build/pnr``. The tools behind each step are listed in ``tools/README.rst``.
 
 To rerun the layout after a change to ``rtl/``, ``make pnr`` is enough, since every step starts
-from the sources. With ``JOBS=4`` on a loaded eight-core machine it took 13 minutes: 20 s for
+from the sources. With ``JOBS=4`` on eight busy cores it took 13 minutes: 20 s for
 synthesis, 7.5 minutes for placement and routing, 4.5 minutes for the equivalence check and under
 a minute for the netlist tests.
 
@@ -160,6 +160,9 @@ The figures below were printed by ``make pnr`` on the RTL of commit ``38824a2``.
    * - Worst setup slack from ``tck_i`` to ``clk_i``, access word
      - +13.60 ns
      - +14.79 ns
+   * - Worst setup slack from ``clk_i`` to ``tck_i``, returned data
+     - +14.89 ns
+     - +15.33 ns
    * - Worst setup slack from ``clk_i`` to ``tck_i``, ``strap_i``
      - +10.13 ns
      - +10.62 ns
