@@ -88,7 +88,7 @@ to ``build/pnr``. The tools behind each step are listed in ``tools/README.rst``.
 To rerun the layout after a change to ``rtl/``, ``make pnr`` is enough, since every step starts
 from the sources. With ``JOBS=4`` on eight busy cores it took 13 minutes: 20 s for
 synthesis, 7.5 minutes for placement and routing, 4.5 minutes for the equivalence check and under
-a minute for the netlist tests.
+a minute for the netlist tests. On a more heavily loaded machine, the same run took 19 minutes.
 
 Pass criteria
 -------------
