@@ -2192,6 +2192,24 @@ void olm_live_cut(int mem)
   }
 }
 
+/* A collar reset drops the live window without a restore. The words return to the array as they
+   stand, the pass in progress ends and a waiting software request is dropped. */
+void olm_live_drop(int mem)
+{
+  struct live_walk *walk = live_of(mem, "olm_live_drop");
+
+  if (walk == NULL) {
+    return;
+  }
+  memset(walk->redirected, 0, sizeof walk->redirected);
+  walk->redirected_count = 0;
+  walk->in_pass = 0;
+  walk->rerun = 0;
+  walk->cut = 0;
+  walk->base = -1;
+  walk->sw_row = -1;
+}
+
 /* A free-row software request. The register changes once the row is redirected, at the end of
    a pass or before the first restore of a repair window that holds the row alone. */
 int olm_live_sw_repair(int mem, int row)

@@ -82,6 +82,7 @@ int olm_live_test_op(int mem, int addr, int we, long long data, long long mask);
 void olm_live_write(int mem, int addr, long long data, long long bmask);
 long long olm_live_read(int mem, int addr);
 void olm_live_cut(int mem);
+void olm_live_drop(int mem);
 int olm_live_sw_repair(int mem, int row);
 int olm_live_sw_result(int mem);
 int olm_live_walk_end(int mem);

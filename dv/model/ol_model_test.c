@@ -1182,6 +1182,87 @@ static void test_live_walk(void)
   errors_end("words left redirected: error line");
 }
 
+/* Free-row software requests on a followed memory, and a collar reset that drops the window */
+static void test_live_sw_repair(void)
+{
+  int a;
+
+  /* a repair window alone: the row moves into the spare at its first restore */
+  setup_default();
+  load_case("sa1.faults");
+  olm_live_begin(0);
+  olm_live_write(0, 0xA5C, 0, ONES32);
+  expect("sw repair: stuck cell before the save", olm_live_read(0, 0xA5C), 0x80000000);
+  expect("sw repair: request taken", olm_live_sw_repair(0, 0x297), 0);
+  expect("sw repair: not served before the save", olm_live_sw_result(0), -3);
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 0, 0);
+  }
+  olm_live_write(0, 0xA5D, 0x1234, ONES32);
+  expect("sw repair: not served while saved", olm_live_sw_result(0), -3);
+  live_op_errors = 0;
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("sw repair: restores taken", live_op_errors, 0);
+  expect("sw repair: entry 0", olm_live_sw_result(0), 0);
+  expect("sw repair: REPAIR_W0", olm_repair_word(0, 0), 0x1297);
+  expect("sw repair: saved stuck value in the spare", olm_live_read(0, 0xA5C), 0x80000000);
+  expect("sw repair: redirected write in the spare", olm_live_read(0, 0xA5D), 0x1234);
+  olm_live_write(0, 0xA5C, 0, ONES32);
+  expect("sw repair: spare cell clean", olm_live_read(0, 0xA5C), 0);
+
+  /* the same row again: a repair window, and the row is already in a spare */
+  olm_live_sw_repair(0, 0x297);
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 0, 0);
+  }
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("sw repair: row already in a spare", olm_live_sw_result(0), -2);
+  expect("sw repair: REPAIR_W0 unchanged", olm_repair_word(0, 0), 0x1297);
+  expect("sw repair: follow ends cleanly", olm_live_end(0), 0);
+
+  /* a row of the live window changes at the end of the pass */
+  setup_default();
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  live_op_errors = 0;
+  for (a = 0; a < 8; a++) {
+    live_op(a, 0, 0);
+  }
+  olm_live_sw_repair(0, 1);
+  live_pass(0, OL_ALG_ROM);
+  expect("live window: entry taken at the end of the pass", olm_live_sw_result(0), 0);
+  expect("live window: REPAIR_W0", olm_repair_word(0, 0), 0x1001);
+  olm_live_write(0, 5, 0x5A5A, ONES32);
+  for (a = 0; a < 8; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("live window: operations taken", live_op_errors, 0);
+  expect("live window: row read from the spare", olm_read(0, 5), 0x5A5A);
+  expect("live window: walk ends", olm_live_walk_end(0) > 0, 1);
+  expect("live window: follow ends cleanly", olm_live_end(0), 0);
+
+  /* a collar reset drops the window, and a redirected write is lost with it */
+  setup_default();
+  olm_poke(0, 2, 0x77);
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  for (a = 0; a < 8; a++) {
+    live_op(a, 0, 0);
+  }
+  olm_live_write(0, 2, 0x1234, ONES32);
+  expect("drop: redirected write", olm_live_read(0, 2), 0x1234);
+  olm_live_drop(0);
+  expect("drop: word back in the array", olm_live_read(0, 2), 0x77);
+  olm_live_write(0, 2, 0x99, ONES32);
+  expect("drop: write reaches the array", olm_read(0, 2), 0x99);
+  expect("drop: walk ends after its one pass", olm_live_walk_end(0), 1);
+  expect("drop: follow ends cleanly", olm_live_end(0), 0);
+}
+
 int main(int argc, char **argv)
 {
   const char *tmp = getenv("TMPDIR");
@@ -1213,6 +1294,7 @@ int main(int argc, char **argv)
   test_bira();
   test_soft_repair();
   test_live_walk();
+  test_live_sw_repair();
   test_contexts();
 
   printf("%d passed, %d failed\n", passed, failed);
