@@ -1875,6 +1875,7 @@ struct live_walk {
   int in_pass;
   int rerun;
   int cut;
+  int maybe_restore;
   unsigned failing;
   struct pass_op ops[PASS_OPS];
   int count;
@@ -2025,6 +2026,22 @@ static void end_pass(int m)
   serve_sw_repair(m);
 }
 
+/* The ambiguous write after a cut was a restore: the pass ends and the word is in service, with
+   any functional write it took since then */
+static void resolve_restore(int m)
+{
+  struct live_walk *walk = &live[m];
+  int addr = walk->maybe_restore;
+
+  write_word(&mems[m], addr, walk->shadow[addr], ~0ull);
+  walk->redirected[addr] = 0;
+  walk->redirected_count--;
+  walk->restores++;
+  walk->in_pass = 0;
+  walk->rerun = 0;
+  walk->maybe_restore = -1;
+}
+
 int olm_live_begin(int mem)
 {
   if (!valid_mem(mem, "olm_live_begin")) {
@@ -2035,6 +2052,7 @@ int olm_live_begin(int mem)
   live[mem].base = -1;
   live[mem].sw_row = -1;
   live[mem].sw_result = SW_NONE;
+  live[mem].maybe_restore = -1;
   return 0;
 }
 
@@ -2085,10 +2103,26 @@ int olm_live_test_op(int mem, int addr, int we, long long data, long long mask)
   target = &mems[mem];
   wmask = width_mask(target->width);
 
+  /* After a cut, a pass write whose data equals the word's shadow entry may have been the first
+     restore of the close. The next operation decides: another pass operation confirms the pass,
+     anything else makes the write a restore. */
+  if (walk->maybe_restore >= 0) {
+    struct pass_op *op = &walk->ops[walk->next];
+    if (!(walk->in_pass && op->addr == addr && op->read == !we &&
+          (op->read || (((uint64_t)data ^ op->data) & wmask) == 0))) {
+      resolve_restore(mem);
+    }
+    walk->maybe_restore = -1;
+  }
+
   if (walk->in_pass) {
     struct pass_op *op = &walk->ops[walk->next];
     if (op->addr == addr && op->read == !we &&
         (op->read || (((uint64_t)data ^ op->data) & wmask) == 0)) {
+      if (walk->cut && !op->read && walk->redirected[addr] &&
+          ((op->data ^ walk->shadow[addr]) & wmask) == 0 && ((uint64_t)mask & wmask) == wmask) {
+        walk->maybe_restore = addr;
+      }
       if (op->read) {
         if (((read_word(target, addr) ^ op->data) & wmask) != 0) {
           walk->failing |= 1u << (addr - walk->base);
@@ -2144,11 +2178,12 @@ int olm_live_test_op(int mem, int addr, int we, long long data, long long mask)
     walk->restores++;
   }
 
+  /* A cut stays until the walk ends, because an abort can meet the saves of a window whose
+     pass then never runs */
   base = window_ready(mem);
   if (base >= 0) {
     walk->base = base;
     walk->rerun = 0;
-    walk->cut = 0;
     build_pass(mem, base);
   }
   return 0;
@@ -2208,6 +2243,7 @@ void olm_live_drop(int mem)
   walk->cut = 0;
   walk->base = -1;
   walk->sw_row = -1;
+  walk->maybe_restore = -1;
 }
 
 /* A free-row software request. The register changes once the row is redirected, at the end of
@@ -2242,6 +2278,9 @@ int olm_live_walk_end(int mem)
     return -1;
   }
   walk->walk = 0;
+  if (walk->maybe_restore >= 0) {
+    resolve_restore(mem);
+  }
   if (walk->redirected_count != 0 || (walk->in_pass && !walk->cut)) {
     model_error("olm_live_walk_end: memory %d has %d words redirected%s", mem,
                 walk->redirected_count, walk->in_pass ? " and a pass in progress" : "");

@@ -1261,6 +1261,35 @@ static void test_live_sw_repair(void)
   expect("drop: write reaches the array", olm_read(0, 2), 0x99);
   expect("drop: walk ends after its one pass", olm_live_walk_end(0), 1);
   expect("drop: follow ends cleanly", olm_live_end(0), 0);
+
+  /* an abort that meets the saves of the next window closes it before its pass */
+  setup_default();
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  live_op_errors = 0;
+  for (a = 0; a < 8; a++) {
+    live_op(a, 0, 0);
+  }
+  live_pass(0, OL_ALG_ROM);
+  for (a = 0; a < 4; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  olm_live_cut(0);
+  for (a = 8; a < 12; a++) {
+    live_op(a, 0, 0);
+  }
+  /* word 4 keeps the 0 that the pass would write first, so its restore is taken as a pass write
+     until the restore of word 5 shows otherwise */
+  for (a = 5; a < 12; a++) {
+    olm_live_write(0, a, 0x100 + a, ONES32);
+  }
+  for (a = 4; a < 12; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("cut at the saves: close taken", live_op_errors, 0);
+  expect("cut at the saves: walk ends", olm_live_walk_end(0), 2);
+  expect("cut at the saves: follow ends cleanly", olm_live_end(0), 0);
+  expect("cut at the saves: restored word", olm_read(0, 5), 0x105);
 }
 
 int main(int argc, char **argv)
