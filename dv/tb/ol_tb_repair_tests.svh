@@ -20,6 +20,8 @@ import "DPI-C" function int olm_live_test_op(input int mem, input int addr, inpu
 import "DPI-C" function void olm_live_write(input int mem, input int addr, input longint data,
                                            input longint bmask);
 import "DPI-C" function longint olm_live_read(input int mem, input int addr);
+import "DPI-C" function void olm_live_cut(input int mem);
+import "DPI-C" function void olm_live_drop(input int mem);
 import "DPI-C" function int olm_live_sw_repair(input int mem, input int row);
 import "DPI-C" function int olm_live_sw_result(input int mem);
 import "DPI-C" function int olm_live_walk_end(input int mem);
@@ -57,6 +59,14 @@ bit live[MAX_MEMS];
 int live_focus[MAX_MEMS][$];
 longint live_write_cycles[MAX_MEMS][$];
 int live_write_addrs[MAX_MEMS][$];
+longint live_write_presented[MAX_MEMS][$];
+
+// From a collar reset until live_resync, test operations of a followed memory do not reach the
+// model, because those still in flight are dropped by the collar at an undefined point
+bit live_quiet[MAX_MEMS];
+
+// The repair that a followed memory's collar reloads after its reset
+tb_repair_t live_fuse[MAX_MEMS];
 
 //-------------------------------------------------------------------------------------------------
 // Functional checks through the model
@@ -106,15 +116,31 @@ task automatic model_watch(int m);
   int prev_mem_addr;
   longint unsigned prev_din;
   longint unsigned prev_bm;
+  int held;
+  int prev_held;
   vif = func_vifs[m];
   monitors[m].check_data = 1'b0;
   prev_transfer = 1'b0;
   prev_men = 1'b0;
+  held = 0;
   forever begin
     @(vif.mon);
     if (!vif.rst_n) begin
+      // The last operation before the fall has reached the macro, so the model takes it
+      // before the window is dropped.
+      if (live[m] && !live_quiet[m]) begin
+        if (prev_men && !(prev_transfer && prev_mem_addr == prev_addr) &&
+            olm_live_test_op(m, prev_mem_addr, prev_wen, prev_din, prev_bm) < 0)
+          tb_fail($sformatf("memory %0d: test %s of 0x%0h is not the one the model expects", m,
+                            prev_wen ? "write" : "read", prev_mem_addr));
+        olm_live_drop(m);
+        repair[m] = live_fuse[m];
+        model_repair(m);
+        live_quiet[m] = 1'b1;
+      end
       prev_transfer = 1'b0;
       prev_men = 1'b0;
+      held = 0;
       for (int a = 0; a < known_bits[m].size(); a++) known_bits[m][a] = '0;
       continue;
     end
@@ -127,6 +153,7 @@ task automatic model_watch(int m);
         if (live[m]) begin
           live_write_cycles[m].push_back(cycle_now() - 1);
           live_write_addrs[m].push_back(prev_addr);
+          live_write_presented[m].push_back(cycle_now() - 1 - prev_held);
         end
         if (last_test_write[m].exists(prev_addr) &&
             cycle_now() - 1 - last_test_write[m][prev_addr] <= 1)
@@ -138,7 +165,8 @@ task automatic model_watch(int m);
       test_op_addrs[m].push_back(prev_mem_addr);
       test_op_write[m].push_back(prev_wen);
       test_op_data[m].push_back(prev_din & width_mask(mem_width(m)));
-      if (live[m] && olm_live_test_op(m, prev_mem_addr, prev_wen, prev_din, prev_bm) < 0)
+      if (live[m] && !live_quiet[m] &&
+          olm_live_test_op(m, prev_mem_addr, prev_wen, prev_din, prev_bm) < 0)
         tb_fail($sformatf("memory %0d: test %s of 0x%0h is not the one the model expects", m,
                           prev_wen ? "write" : "read", prev_mem_addr));
       // With the solid background an element writes all zeros or all ones, so any other data is
@@ -153,6 +181,8 @@ task automatic model_watch(int m);
     end
 
     prev_transfer = vif.mon.req && vif.mon.ready;
+    prev_held = held;
+    held = (vif.mon.req && !vif.mon.ready) ? held + 1 : 0;
     prev_we = vif.mon.we;
     prev_addr = int'(vif.mon.addr);
     prev_wdata = vif.mon.wdata;
@@ -423,6 +453,65 @@ task automatic run_soft_live(int m);
   check_soft_view(m, "after the in-field run");
 endtask
 
+// A followed walk cut short by an abort or a collar reset keeps the model's record
+function automatic void live_walk_aborted(int m);
+  /*verilator no_inline_task*/
+  live_walk_end(m);
+  expect_aborted_after_fail(m);
+endfunction
+
+// After a collar reset the macro holds what the dropped window and the test operations still in
+// flight left in it, so the model takes every array word from the macro once the collar is
+// ready again. Reads are compared only on bits written since the reset.
+task automatic live_resync(int m);
+  /*verilator no_inline_task*/
+  if (!live[m]) return;
+  for (int a = 0; a < mem_words(m); a++) begin
+    macro_command(m, MACRO_PEEK, a);
+    olm_poke(m, a, macro_data);
+  end
+  live_quiet[m] = 1'b0;
+endtask
+
+// One stuck-at cell in each of the given words, written to a fault list at run time
+task automatic load_stuck_cells(int m, int addrs[$], string tag);
+  /*verilator no_inline_task*/
+  string scratch;
+  string path;
+  int file;
+  if (!$value$plusargs("scratch=%s", scratch)) scratch = "build";
+  path = $sformatf("%s/%s_m%0d_n%0d_s%0d.faults", scratch, tag, m, NUM_MEMS, test_seed);
+  file = $fopen(path, "w");
+  if (file == 0) begin
+    tb_fail($sformatf("cannot write the fault list %s", path));
+    return;
+  end
+  $fdisplay(file, "# stuck-at cells of memory %0d, written by the test", m);
+  foreach (addrs[i])
+    $fdisplay(file, "%0d sa%0d 0x%0h.%0d", m, $urandom_range(1), addrs[i],
+              $urandom_range(mem_width(m) - 1));
+  $fclose(file);
+  drain_traffic(m);
+  load_faults(path);
+  mark_fault_words(m);
+  rule_hold[m] = 1'b0;
+endtask
+
+// Stuck-at cells in distinct random words of memory m
+task automatic scatter_stuck_cells(int m, int count, string tag);
+  /*verilator no_inline_task*/
+  int addrs[$];
+  bit taken[int];
+  while (addrs.size() < count) begin
+    int addr;
+    addr = $urandom_range(mem_words(m) - 1);
+    if (taken.exists(addr)) continue;
+    taken[addr] = 1'b1;
+    addrs.push_back(addr);
+  end
+  load_stuck_cells(m, addrs, tag);
+endtask
+
 // An in-field run of memory m with traffic held for the prediction
 task automatic run_soft(int m);
   /*verilator no_inline_task*/
@@ -494,9 +583,11 @@ endfunction
 task automatic finish_soft_test(int m);
   /*verilator no_inline_task*/
   stop_rule_traffic();
-  for (int k = 0; k < NUM_MEMS; k++)
+  for (int k = 0; k < NUM_MEMS; k++) begin
     if (live[k] && olm_live_end(k) < 0)
       tb_fail($sformatf("memory %0d: words still redirected at the end", k));
+    if (live_quiet[k]) tb_fail($sformatf("memory %0d: the model was not resynchronized", k));
+  end
   check_no_refusals(1 << m);
   $display("memory %0d: %0d reads checked by the model", m, model_reads[m]);
   tb_check(model_reads[m] > 0, $sformatf("memory %0d: no functional read was checked", m));
@@ -870,7 +961,8 @@ task automatic measure_update(int m, output longint span, input int entry = 0);
   longint ops_done;
   longint rose;
   drain_traffic(m);
-  predict_soft(m);
+  if (live[m]) live_walk_begin(m);
+  else predict_soft(m);
   clear_irq();
   start_soft_walk();
   rule_hold[m] = 1'b0;
@@ -881,6 +973,10 @@ task automatic measure_update(int m, output longint span, input int entry = 0);
   $display("soft update %0d cycles after the first window's last operation", span);
   tb_check(rose >= 0, "no soft update after the first window");
   wait_done(run_budget_cycles);
+  if (live[m]) begin
+    wait_cycles(4);
+    live_walk_end(m);
+  end
   check_run(0);
   wait_cycles(20);
   end_moves(m);
@@ -889,6 +985,7 @@ task automatic measure_update(int m, output longint span, input int entry = 0);
   pulse_mem_rst(2);
   wait_all_ready(mem_rst_release_cycle);
   wait_check_enable(1'b1);
+  live_resync(m);
   wait_cycles(100);
   rule_hold[m] = 1'b0;
 endtask
@@ -911,6 +1008,7 @@ task automatic test_infield_abort_during_repair();
       pulse_mem_rst(2);
       wait_all_ready(mem_rst_release_cycle);
       wait_check_enable(1'b1);
+      live_resync(m);
       wait_cycles(100);
     end
     repair[m] = '{default: 0};
@@ -918,9 +1016,13 @@ task automatic test_infield_abort_during_repair();
     for (int a = 0; a < 8; a++) preload_word(m, a, random_word(mem_width(m)));
     for (int a = 0; a < mem_words(m); a++)
       known_bits[m][a] = (a < 8) ? width_mask(mem_width(m)) : 0;
-    predict_soft(m);
-    expect_aborted_after_fail(m);
-    expect_soft[m] = MEMST_SOFT_REPAIRED;
+    if (live[m]) begin
+      live_walk_begin(m);
+    end else begin
+      predict_soft(m);
+      expect_aborted_after_fail(m);
+      expect_soft[m] = MEMST_SOFT_REPAIRED;
+    end
     clear_irq();
     start_soft_walk();
     rule_hold[m] = 1'b0;
@@ -928,12 +1030,20 @@ task automatic test_infield_abort_during_repair();
     ops_done = infield_test_cycles[m][first_window_ops(m) - 1];
     offset = 10 + (round * (span - 8)) / 3;
     wait_cycles(offset);
+    if (live[m]) olm_live_cut(m);
     reg_write(ra("CMD"), CMD_ABORT);
     abort_cycle = apb.last_cycle;
     fork
       wait_update(m, abort_cycle + 4000, rose);
       wait_done(4000);
     join
+    if (live[m]) begin
+      wait_cycles(4);
+      live_walk_aborted(m);
+      tb_check(expect_soft[m] == MEMST_SOFT_REPAIRED,
+               $sformatf("round %0d: model soft status 0x%0h after the repair", round,
+                         expect_soft[m]));
+    end
     $display("round %0d: abort %0d cycles after the window, update at %0d, abort at %0d", round,
              abort_cycle - ops_done, rose, abort_cycle);
     tb_check(rose >= 0, "no update after an abort during the repair");
@@ -957,14 +1067,19 @@ endtask
 task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds, int entry = 0);
   longint ops_done;
   longint span;
+  live_fuse[m] = fuse;
   measure_update(m, span, entry);
   repair[m] = fuse;
   model_repair(m);
   for (int round = 0; round < rounds; round++) begin
     bit [31:0] status;
     drain_traffic(m);
-    predict_soft(m);
-    expect_aborted_after_fail(m);
+    if (live[m]) begin
+      live_walk_begin(m);
+    end else begin
+      predict_soft(m);
+      expect_aborted_after_fail(m);
+    end
     clear_irq();
     start_soft_walk();
     rule_hold[m] = 1'b0;
@@ -976,9 +1091,11 @@ task automatic soft_reset_rounds(int m, tb_repair_t fuse, int rounds, int entry 
     end_moves(m);
     wait_all_ready(mem_rst_release_cycle);
     wait_check_enable(1'b1);
+    live_resync(m);
     wait_done(run_budget_cycles);
     $display("round %0d: mem_rst_ni %0d cycles after the window", round,
              mem_rst_release_cycle - ops_done);
+    if (live[m]) live_walk_aborted(m);
     check_run(0);
     repair[m] = fuse;
     model_repair(m);
@@ -1883,6 +2000,351 @@ task automatic test_infield_repair_write_sweep();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Followed software repair in service
+
+// A third of the followed traffic also goes to the row of a request
+function automatic void focus_row(int m, int row);
+  /*verilator no_inline_task*/
+  for (int c = 0; c < (1 << mem_col_bits(m)); c++)
+    live_focus[m].push_back((row << mem_col_bits(m)) | c);
+endfunction
+
+// A free-row request on a followed memory. The model takes the entry once the row is
+// redirected, so the request must reach it before the window boundary that serves it.
+task automatic sw_repair_live(int m, int row, output int entry);
+  /*verilator no_inline_task*/
+  focus_row(m, row);
+  if (olm_live_sw_repair(m, row) < 0)
+    tb_fail($sformatf("model refused a request for row 0x%0h of memory %0d", row, m));
+  sw_repair(m, SWREP_ROW_ANY, 1'b1, row);
+  wait_swrep_settled();
+  entry = olm_live_sw_result(m);
+  tb_check(entry != -3, $sformatf("memory %0d: the model never served the request for row 0x%0h",
+                                  m, row));
+  load_model_repair(m);
+  wait_swrep_done(m, row, entry);
+endtask
+
+task automatic test_sw_repair_in_service_writes();
+  int m;
+  int other;
+  int row;
+  int entry;
+  int before_ops;
+  m = 0;
+  other = (NUM_MEMS > 1) ? mid_mem() : -1;
+  soft_bring_up(m, "sa1", 1'b0, 0.5, other);
+
+  // no run: the repair window over the row with the stuck cell
+  before_ops = test_op_addrs[m].size();
+  sw_repair_live(m, 12'h297, entry);
+  tb_check(entry == 0, "model does not take entry 0");
+  tb_check(test_op_addrs[m].size() - before_ops == 2 << mem_col_bits(m) &&
+           ops_in_row(m, 12'h297, before_ops) == 2 << mem_col_bits(m),
+           $sformatf("repair window: %0d test operations, %0d in the row",
+                     test_op_addrs[m].size() - before_ops, ops_in_row(m, 12'h297, before_ops)));
+  check_repair_outputs(m, "after the repair window");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, 12'h297);
+  rule_hold[m] = 1'b0;
+
+  // the same row again: a repair window, then refused without the repair interrupt
+  clear_irq();
+  sw_repair_live(m, 12'h297, entry);
+  tb_check(entry == -2, "model does not refuse a row already in a spare");
+  check_repair_outputs(m, "after a repair of a row already in a spare");
+  check_repair_words(m);
+
+  // an in-field walk on another memory
+  if (other >= 0) begin
+    isolate(other);
+    set_infield_group(1);
+    predict_infield();
+    clear_irq();
+    start_soft_walk();
+    wait_window_open(other);
+    before_ops = test_op_addrs[m].size();
+    sw_repair_live(m, 12'h300, entry);
+    tb_check(entry == 1, "model does not take entry 1");
+    tb_check(ops_in_row(m, 12'h300, before_ops) == 2 << mem_col_bits(m),
+             "repair window during a walk on another memory");
+    wait_done(run_budget_cycles);
+    check_run(0);
+    check_repair_words(m);
+    isolate(m);
+    set_infield_group(1);
+  end
+
+  // a walk on the same memory, row outside the live window
+  row = (mem_words(m) >> mem_col_bits(m)) - 3;
+  live_walk_begin(m);
+  clear_irq();
+  start_soft_walk();
+  wait_cycles($urandom_range(300, 3000));
+  sw_repair_live(m, row, entry);
+  tb_check(entry == ((other >= 0) ? -1 : 1), $sformatf("model takes entry %0d", entry));
+  wait_done(run_budget_cycles);
+  wait_cycles(4);
+  live_walk_end(m);
+  check_run(0);
+  wait_cycles(20);
+  check_repair_outputs(m, "after the walk");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, row);
+  finish_soft_test(m);
+endtask
+
+// A stuck cell in a row that the live window holds, repaired by a free-row request
+task automatic test_sw_repair_live_window_writes();
+  int m;
+  int row;
+  int entry;
+  int addrs[$];
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0);
+  row = (mem_words(m) >> mem_col_bits(m)) / 2 + $urandom_range(0, 7);
+  addrs.push_back((row << mem_col_bits(m)) | $urandom_range((1 << mem_col_bits(m)) - 1));
+  load_stuck_cells(m, addrs, "sw_live_window");
+  live_walk_begin(m);
+  clear_irq();
+  start_soft_walk();
+  while (test_op_addrs[m].size() == 0 ||
+         (test_op_addrs[m][$] >> mem_col_bits(m)) != row) begin
+    @(tb_cb);
+    if (irq_done_rise >= 0) break;
+  end
+  tb_check(irq_done_rise < 0, "the walk ended before it reached the row");
+  sw_repair_live(m, row, entry);
+  tb_check(entry == 0, "model does not take entry 0");
+  wait_done(run_budget_cycles);
+  wait_cycles(4);
+  live_walk_end(m);
+  check_run(0);
+  wait_cycles(20);
+  expect_ops(m, 0, "software repair inside the live window");
+  check_repair_outputs(m, "after the walk");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, row);
+  finish_soft_test(m);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Followed aborts and resets around a window
+
+task automatic test_infield_abort_writes();
+  int m;
+  longint abort_cycle;
+  bit [31:0] status;
+  m = mid_mem();
+  soft_bring_up(m, "", 1'b0);
+  scatter_stuck_cells(m, 12, "infield_abort");
+  set_alg(ALG_ROM, $urandom_range(3), $urandom_range(1));
+  commit_idle();
+
+  live_walk_begin(m);
+  clear_irq();
+  start_soft_walk();
+  wait_cycles($urandom_range(50, 40 * mem_words(m)));
+  reg_read(ra("STATUS"), status);
+  tb_check(status & STATUS_RUN_ACTIVE, "in-field run ended before the abort");
+  olm_live_cut(m);
+  reg_write(ra("CMD"), CMD_ABORT);
+  abort_cycle = apb.last_cycle;
+  wait_done(4000);
+  $display("abort at cycle %0d, done %0d cycles later", abort_cycle, irq_done_rise - abort_cycle);
+  wait_cycles(4);
+  live_walk_aborted(m);
+  check_run(0);
+  tb_check(ops_between(m, abort_cycle + 200, cycle_now()) == 0,
+           $sformatf("memory %0d: test operations more than 200 cycles after the abort", m));
+  check_service_state(m, "state after the abort");
+  wait_cycles(300);
+  tb_check(ops_between(m, abort_cycle + 200, cycle_now()) == 0,
+           $sformatf("memory %0d: test operations after the aborted run", m));
+
+  run_soft(m);
+  finish_soft_test(m);
+endtask
+
+// rst_ni alone: the collar restores its window on its own, under followed writes
+task automatic test_infield_rst_ctrl_writes();
+  int m;
+  longint fall_cycle;
+  int restores;
+  bit [31:0] status;
+  m = mid_mem();
+  soft_bring_up(m, "", 1'b0);
+  scatter_stuck_cells(m, 12, "infield_rst_ctrl");
+
+  live_walk_begin(m);
+  clear_irq();
+  start_soft_walk();
+  wait_window_open(m);
+  wait_cycles($urandom_range(0, 100));
+  fall_cycle = cycle_now();
+  olm_live_cut(m);
+  pulse_rst($urandom_range(1, 20));
+  infield_group_shadow = 0;
+  infield_group_active = 0;
+  wait_cycles(RESYNC_CYCLES + 400);
+
+  restores = ops_between(m, fall_cycle + 6, cycle_now());
+  $display("memory %0d: %0d test-side accesses after rst_ni", m, restores);
+  tb_check(restores <= WINDOW_WORDS,
+           $sformatf("memory %0d: %0d test-side accesses after rst_ni, at most %0d", m,
+                     restores, WINDOW_WORDS));
+  tb_check(ops_between(m, cycle_now() - 200, cycle_now()) == 0,
+           $sformatf("memory %0d: test operations go on after rst_ni", m));
+  tb_check(irq_done_rise < 0, "done interrupt after rst_ni");
+  if (olm_live_walk_end(m) < 0) tb_fail("the collar left words redirected after rst_ni");
+  check_verdicts();
+  reg_read(ra("STATUS"), status);
+  tb_check(!(status & STATUS_RUN_ACTIVE), "run still active after rst_ni");
+  reg_expect(ra("MODE"), 0, 32'hF1, "MODE after rst_ni");
+  check_service_state(m, "state after rst_ni");
+
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+  isolate(m);
+  set_soft_repair(1'b0);
+  set_infield_group(1);
+  run_soft(m);
+  finish_soft_test(m);
+endtask
+
+// mem_rst_ni alone: the window is dropped, and data is compared again once written
+task automatic test_infield_memrst_writes();
+  int m;
+  m = mid_mem();
+  soft_bring_up(m, "", 1'b0);
+  scatter_stuck_cells(m, 12, "infield_memrst");
+
+  live_walk_begin(m);
+  clear_irq();
+  start_soft_walk();
+  wait_window_open(m);
+  wait_cycles($urandom_range(0, 100));
+  pulse_mem_rst($urandom_range(1, 20));
+  wait_all_ready(mem_rst_release_cycle);
+  $display("func_ready_o high %0d cycles after mem_rst_ni", cycle_now() - mem_rst_release_cycle);
+  wait_check_enable(1'b1);
+  live_resync(m);
+  wait_done(run_budget_cycles);
+  live_walk_aborted(m);
+  check_run(0);
+  check_service_state(m, "state after mem_rst_ni");
+  wait_cycles(2000);
+
+  run_soft(m);
+  finish_soft_test(m);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Writes swept over the saves of the first window
+
+localparam int SAVE_OFFSET_LOW = -2;
+localparam int SAVE_OFFSETS = 5;
+
+// Cycles counted from the save read of the word to the first cycle of each write request to it,
+// per memory, for offsets SAVE_OFFSET_LOW on
+int save_hits[MAX_MEMS][SAVE_OFFSETS];
+
+// Requests to one word in most cycles, so the saves issue in free cycles and by stealing
+task automatic save_stream(int m, int word, int delay);
+  /*verilator no_inline_task*/
+  while (infield_test_cycles[m].size() == 0) @(tb_cb);
+  repeat (delay) @(tb_cb);
+  for (int n = 0; n < 24; n++) begin
+    @(tb_cb);
+    if (traffic[m].directed.size() == 0 && chance(0.75)) begin
+      func_request_t request;
+      request.we = chance(0.7);
+      request.addr = word;
+      request.wdata = random_word(64);
+      request.mask = request.we ? traffic[m].pick_mask() : random_word(64);
+      traffic[m].directed.push_back(request);
+    end
+  end
+endtask
+
+task automatic save_sweep_round(int m, int word, int delay);
+  /*verilator no_inline_task*/
+  longint save;
+  longint restore;
+  live_write_cycles[m].delete();
+  live_write_addrs[m].delete();
+  live_write_presented[m].delete();
+  live_walk_begin(m);
+  clear_irq();
+  start_soft_walk();
+  save_stream(m, word, delay);
+  wait_ops(m, WINDOW_WORDS + 12);
+  olm_live_cut(m);
+  reg_write(ra("CMD"), CMD_ABORT);
+  wait_done(4000);
+  wait_cycles(4);
+  live_walk_aborted(m);
+  check_run(0);
+
+  save_restore_cycles(m, word, save, restore);
+  tb_check(save >= 0, $sformatf("memory %0d: no save read of 0x%0h", m, word));
+  for (int i = 0; i < live_write_addrs[m].size(); i++) begin
+    longint offset;
+    if (live_write_addrs[m][i] != word) continue;
+    offset = live_write_presented[m][i] - save;
+    if (offset >= SAVE_OFFSET_LOW && offset < SAVE_OFFSET_LOW + SAVE_OFFSETS)
+      save_hits[m][offset - SAVE_OFFSET_LOW]++;
+  end
+  drain_traffic(m);
+  check_row_reads(m, word >> mem_col_bits(m));
+  rule_hold[m] = 1'b0;
+endtask
+
+// Memory 0 has two stages each way and memory 1 none, so their saves sit at different distances
+// from the engine
+task automatic test_infield_save_sweep_writes();
+  int mems[$];
+  mems.push_back(0);
+  if (NUM_MEMS > 1) begin
+    mems.push_back(small_mem());
+    live[small_mem()] = 1'b1;
+  end
+  soft_bring_up(0, "", 1'b0, 0.0, (NUM_MEMS > 1) ? small_mem() : -1);
+  foreach (mems[i]) begin
+    int addrs[$];
+    for (int a = 3; a < WINDOW_WORDS; a++) addrs.push_back(a);
+    load_stuck_cells(mems[i], addrs, "save_sweep");
+  end
+
+  foreach (mems[i]) begin
+    int m;
+    bit all_hit;
+    int round;
+    m = mems[i];
+    isolate(m);
+    set_infield_group(1);
+    set_traffic(m, 0.0);
+    round = 0;
+    do begin
+      save_sweep_round(m, 3 + round % 5, (round / 5) % 4);
+      round++;
+      all_hit = 1'b1;
+      for (int k = 0; k < SAVE_OFFSETS; k++) all_hit &= save_hits[m][k] > 0;
+    end while (round < 60 && !(all_hit && round >= 20));
+    for (int k = 0; k < SAVE_OFFSETS; k++) begin
+      $display("memory %0d: %0d writes presented %0d cycles from the save read of their word", m,
+               save_hits[m][k], k + SAVE_OFFSET_LOW);
+      tb_check(save_hits[m][k] > 0,
+               $sformatf("memory %0d: no write presented %0d cycles from the save read", m,
+                         k + SAVE_OFFSET_LOW));
+    end
+  end
+  finish_soft_test(0);
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_repair_test(string name);
   /*verilator no_inline_task*/
   case (name)
@@ -1911,17 +2373,29 @@ function automatic bit is_live_test(string name);
     "infield_soft_repair_spare_fail_writes", "infield_soft_repair_in_spare_writes",
     "infield_soft_repair_after_rst_writes", "infield_window_edge_soft_repair_writes",
     "infield_retention_select_writes", "infield_cm_time_soft_repair_writes",
-    "infield_soft_repair_column_time_writes":
+    "infield_soft_repair_column_time_writes", "sw_repair_in_service_writes",
+    "sw_repair_live_window_writes", "infield_abort_writes", "infield_rst_ctrl_writes",
+    "infield_memrst_writes", "infield_abort_during_repair_writes",
+    "infield_mem_rst_during_repair_writes", "infield_save_sweep_writes":
       return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
 
 task automatic run_repair_test(string name);
-  if (is_live_test(name)) begin
-    live_writes = 1'b1;
-    name = name.substr(0, name.len() - 8);
-  end
+  if (is_live_test(name)) live_writes = 1'b1;
+  case (name)
+    "sw_repair_in_service_writes": test_sw_repair_in_service_writes();
+    "sw_repair_live_window_writes": test_sw_repair_live_window_writes();
+    "infield_abort_writes": test_infield_abort_writes();
+    "infield_rst_ctrl_writes": test_infield_rst_ctrl_writes();
+    "infield_memrst_writes": test_infield_memrst_writes();
+    "infield_save_sweep_writes": test_infield_save_sweep_writes();
+    default: run_repair_case(is_live_test(name) ? name.substr(0, name.len() - 8) : name);
+  endcase
+endtask
+
+task automatic run_repair_case(string name);
   case (name)
     "infield_soft_repair": test_infield_soft_repair();
     "infield_soft_repair_exhausted": test_infield_soft_repair_exhausted();
