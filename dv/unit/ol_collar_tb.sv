@@ -275,7 +275,128 @@ module ol_collar_tb;
     end
   endfunction
 
+  // Reference of soft_walk_writes: stuck-at cells in the array, and every word followed from the
+  // macro pins. A test read of a word that waits for its save is the save, a test write of a word
+  // that waits for its restore is the restore, and every other test access is an element
+  // operation that goes through the repair and the faults.
+  localparam int unsigned SPARE_BASE = MAX_WORDS;
+
+  bit                    follow;
+  logic [MAX_DATA_W-1:0] ref_word      [MAX_WORDS + 8];
+  logic [MAX_DATA_W-1:0] stuck_mask    [MAX_WORDS];
+  logic [MAX_DATA_W-1:0] stuck_value   [MAX_WORDS];
+  bit                    ref_redirected[MAX_WORDS];
+  logic [MAX_DATA_W-1:0] ref_shadow    [MAX_WORDS];
+  bit                    save_due      [MAX_WORDS];
+  bit                    restore_due   [MAX_WORDS];
+  logic [MAX_DATA_W-1:0] read_due      [$];
+  int unsigned           faulty_rows   [$];
+  longint                faulty_writes;
+  longint                faulty_reads;
+
+  function automatic int unsigned ref_slot(input int unsigned addr);
+    int unsigned row;
+    row = addr >> col_bits;
+    if (tb_repair.row0_en && int'(tb_repair.row0) == row) begin
+      return SPARE_BASE + (addr & ((1 << col_bits) - 1));
+    end
+    if (tb_repair.row1_en && int'(tb_repair.row1) == row) begin
+      return SPARE_BASE + 4 + (addr & ((1 << col_bits) - 1));
+    end
+    return addr;
+  endfunction
+
+  function automatic logic [MAX_DATA_W-1:0] stuck(input int unsigned slot,
+                                                  input logic [MAX_DATA_W-1:0] value);
+    if (slot >= SPARE_BASE) begin
+      return value & data_mask;
+    end
+    return ((value & ~stuck_mask[slot]) | (stuck_value[slot] & stuck_mask[slot])) & data_mask;
+  endfunction
+
+  function automatic logic [MAX_DATA_W-1:0] ref_read(input int unsigned addr);
+    return stuck(ref_slot(addr), ref_word[ref_slot(addr)]);
+  endfunction
+
+  function automatic void ref_write(input int unsigned addr, input logic [MAX_DATA_W-1:0] data,
+                                    input logic [MAX_DATA_W-1:0] mask);
+    int unsigned slot;
+    slot = ref_slot(addr);
+    ref_word[slot] = (ref_word[slot] & ~mask) | (data & mask);
+  endfunction
+
+  function automatic bit faulty_row(input int unsigned addr);
+    foreach (faulty_rows[i]) begin
+      if (faulty_rows[i] == (addr >> col_bits)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A test-side access at the macro pins of a collar in service
+  function automatic void ref_test_op(input int unsigned addr, input bit write,
+                                      input logic [MAX_DATA_W-1:0] data,
+                                      input logic [MAX_DATA_W-1:0] mask);
+    if (!write && save_due[addr]) begin
+      save_due[addr] = 1'b0;
+      ref_redirected[addr] = 1'b1;
+      ref_shadow[addr] = ref_read(addr);
+    end else if (write && restore_due[addr]) begin
+      if (((data ^ ref_shadow[addr]) & data_mask) != '0 || (mask & data_mask) != data_mask) begin
+        fail($sformatf("restore of 0x%0h writes 0x%0h with mask 0x%0h, shadow 0x%0h", addr, data,
+                       mask, ref_shadow[addr]));
+      end
+      restore_due[addr] = 1'b0;
+      ref_redirected[addr] = 1'b0;
+      ref_write(addr, ref_shadow[addr], data_mask);
+    end else if (!ref_redirected[addr]) begin
+      fail($sformatf("test %s of 0x%0h, a word in service", write ? "write" : "read", addr));
+    end else if (write) begin
+      ref_write(addr, data, mask & data_mask);
+    end else begin
+      read_due.push_back(ref_read(addr));
+    end
+  endfunction
+
+  // Saves and restores that a window command will issue
+  function automatic void ref_window_op(input op_kind_e kind, input int unsigned base);
+    case (kind)
+      OP_WIN_OPEN: begin
+        for (int unsigned k = 0; k < WIN_WORDS; k++) save_due[base+k] = 1'b1;
+      end
+      OP_WIN_SLIDE: begin
+        for (int unsigned k = 0; k < WIN_SLIDE; k++) begin
+          restore_due[base-WIN_SLIDE+k] = 1'b1;
+          save_due[base+WIN_WORDS-WIN_SLIDE+k] = 1'b1;
+        end
+      end
+      default: begin
+        for (int unsigned k = 0; k < WIN_WORDS; k++) restore_due[base+k] = 1'b1;
+      end
+    endcase
+  endfunction
+
+  // Every word of the array and of the spare rows in use, as a functional read would see it
+  function automatic void check_reference(input string where);
+    for (int unsigned addr = 0; addr < words; addr++) begin
+      int unsigned slot;
+      slot = ref_slot(addr);
+      if (ref_redirected[addr] || save_due[addr] || restore_due[addr]) begin
+        fail($sformatf("%s: word 0x%0h still in a window", where, addr));
+      end
+      if (stuck(slot, mem_peek(addr)) != ref_read(addr)) begin
+        fail($sformatf("%s: word 0x%0h reads 0x%0h, reference 0x%0h", where, addr,
+                       stuck(slot, mem_peek(addr)), ref_read(addr)));
+      end
+    end
+  endfunction
+
   function automatic void check_memory(input string where);
+    if (follow) begin
+      check_reference(where);
+      return;
+    end
     for (int unsigned addr = 0; addr < words; addr++) begin
       logic [MAX_DATA_W-1:0] diff;
       diff = (mem_peek(addr) ^ last_write[addr]) & known_bits[addr];
@@ -442,6 +563,20 @@ module ol_collar_tb;
             rsp_expect_q = last_write[addr];
             rsp_known_q = known_bits[addr];
           end
+          if (follow) begin
+            if (faulty_row(addr)) begin
+              if (func_we) faulty_writes++;
+              else faulty_reads++;
+            end
+            if (!func_we) begin
+              rsp_expect_q = ref_redirected[addr] ? ref_shadow[addr] : ref_read(addr);
+              rsp_known_q = data_mask;
+            end else if (ref_redirected[addr]) begin
+              ref_shadow[addr] = (ref_shadow[addr] & ~func_bmask) | (func_wdata & func_bmask);
+            end else begin
+              ref_write(addr, func_wdata, func_bmask & data_mask);
+            end
+          end
         end
       end else if (func_req && tb_loaded && tb_mode == CM_SERVICE) begin
         wait_count++;
@@ -459,6 +594,9 @@ module ol_collar_tb;
       if (sel.men && !xfer && tb_mode == CM_SERVICE) begin
         if (!in_span(int'(sel.addr))) begin
           fail($sformatf("test-side access to 0x%0h outside the window", sel.addr));
+        end
+        if (follow) begin
+          ref_test_op(int'(sel.addr) & (words - 1), sel.wen, sel.din, sel.bm);
         end
         if (func_req) begin
           steals++;
@@ -490,6 +628,12 @@ module ol_collar_tb;
         beat_checks++;
         if (sel.ret_engine.fence != beat.fence) begin
           fail($sformatf("beat fence flag %b, expected %b", sel.ret_engine.fence, beat.fence));
+        end
+        if (!beat.fence && follow) begin
+          if (read_due.size() == 0) begin
+            fail("test read returns before it reached the macro");
+          end
+          beat.data = read_due.pop_front();
         end
         if (!beat.fence && sel.ret_engine.data !== (beat.data & data_mask)) begin
           fail($sformatf("test read returns 0x%0h, expected 0x%0h", sel.ret_engine.data,
@@ -949,6 +1093,132 @@ module ol_collar_tb;
     $display("soft repairs %0d", repairs);
   endtask
 
+  function automatic void mem_load_faults(input string path);
+    case (dut_sel)
+      0: g_dut[0].u_mem.load_faults(path);
+      1: g_dut[1].u_mem.load_faults(path);
+      default: g_dut[2].u_mem.load_faults(path);
+    endcase
+  endfunction
+
+  // Stuck-at cells in six rows of the walk, in the macro and in the reference alike
+  task automatic place_stuck_rows(input int unsigned last_base);
+    string scratch;
+    string path;
+    int file;
+    int unsigned rows;
+    rows = (last_base + WIN_WORDS) >> col_bits;
+    if (!$value$plusargs("scratch=%s", scratch)) begin
+      scratch = "build";
+    end
+    path = $sformatf("%s/collar_soft_walk_%s_s%0d.faults", scratch, DUT_NAMES[dut_sel], seed);
+    file = $fopen(path, "w");
+    if (file == 0) begin
+      fail($sformatf("cannot write the fault list %s", path));
+    end
+    $fdisplay(file, "# stuck-at cells of memory %0d, written by the testbench", mem_index);
+    while (faulty_rows.size() < 6) begin
+      int unsigned row;
+      int unsigned addr;
+      int unsigned bit_index;
+      logic value;
+      row = 1 + rand_below(rows - 2);
+      if (faulty_row(row << col_bits)) begin
+        continue;
+      end
+      faulty_rows.push_back(row);
+      addr = (row << col_bits) | rand_below(1 << col_bits);
+      bit_index = rand_below(data_width);
+      value = rand64() % 2 == 0;
+      stuck_mask[addr][bit_index] = 1'b1;
+      stuck_value[addr][bit_index] = value;
+      $fdisplay(file, "%0d sa%0d 0x%0h.%0d", mem_index, value, addr, bit_index);
+    end
+    $fclose(file);
+    mem_load_faults(path);
+  endtask
+
+  // The soft walk with stuck rows under traffic that reaches them: a window that holds a faulty
+  // row repairs it while a spare is free. Functional reads, test reads and the array are checked
+  // against the reference, which takes nothing from the collar.
+  task automatic test_soft_walk_writes();
+    int unsigned base;
+    int unsigned last_base;
+    int unsigned repairs;
+    window_pct = 75;
+    last_base = words - WIN_WORDS;
+    if (last_base > 64 * WIN_SLIDE) begin
+      last_base = 64 * WIN_SLIDE;
+    end
+    for (int unsigned addr = 0; addr < MAX_WORDS; addr++) begin
+      ref_word[addr] = last_write[addr] & data_mask;
+      stuck_mask[addr] = '0;
+      stuck_value[addr] = '0;
+      ref_redirected[addr] = 1'b0;
+      save_due[addr] = 1'b0;
+      restore_due[addr] = 1'b0;
+    end
+    for (int unsigned slot = SPARE_BASE; slot < SPARE_BASE + 8; slot++) begin
+      ref_word[slot] = '0;
+    end
+    place_stuck_rows(last_base);
+    follow = 1'b1;
+
+    walk_active = 1'b1;
+    last_progress = cycle;
+    base = 0;
+    repairs = 0;
+    span_lo = base;
+    span_hi = base + WIN_WORDS;
+    span_valid = 1'b1;
+    ref_window_op(OP_WIN_OPEN, base);
+    send(make_op(OP_WIN_OPEN, base, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+    forever begin
+      window_elements(base, base == 0);
+      send_fence();
+      for (int unsigned k = 0; k < WIN_WORDS; k += 1 << col_bits) begin
+        int unsigned row;
+        row = (base + k) >> col_bits;
+        if (faulty_row(base + k) && (!tb_repair.row0_en || !tb_repair.row1_en) &&
+            !(tb_repair.row0_en && int'(tb_repair.row0) == row) &&
+            !(tb_repair.row1_en && int'(tb_repair.row1) == row)) begin
+          chain_load(with_row(tb_repair, tb_repair.row0_en ? 1 : 0, 1'b1, row));
+          repairs++;
+          window_elements(base, 1'b1);
+          send_fence();
+        end
+      end
+      span_lo = base;
+      windows_done++;
+      if (base >= last_base) begin
+        ref_window_op(OP_WIN_CLOSE, base);
+        send(make_op(OP_WIN_CLOSE, base, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+        break;
+      end
+      span_hi = base + WIN_WORDS + WIN_SLIDE;
+      ref_window_op(OP_WIN_SLIDE, base + WIN_SLIDE);
+      send(make_op(OP_WIN_SLIDE, base + WIN_SLIDE, ADDR_COL_FAST, BG_SOLID, 1'b0), 1'b1, '0);
+      base += WIN_SLIDE;
+    end
+    wait_returns();
+    wait_idle("close");
+    span_valid = 1'b0;
+    walk_active = 1'b0;
+    check_memory("after the walk with soft repairs");
+    if (repairs != 2) begin
+      fail($sformatf("%0d soft repairs in the walk, expected both spares taken", repairs));
+    end
+    if (read_due.size() != 0) begin
+      fail($sformatf("%0d test reads reached the macro and never returned", read_due.size()));
+    end
+    $display("soft repairs %0d, faulty rows %0d", repairs, faulty_rows.size());
+    $display("functional writes %0d and reads %0d in the faulty rows", faulty_writes,
+             faulty_reads);
+    if (faulty_writes == 0 || faulty_reads == 0) begin
+      fail("no functional write or read reached a faulty row");
+    end
+  endtask
+
   // Claim, test ops, finish, dirty traffic and release, as before the windows
   task automatic test_offline_regress();
     int unsigned written[$];
@@ -1133,6 +1403,7 @@ module ol_collar_tb;
       "offline_regress": test_offline_regress();
       "repair_window": test_repair_window();
       "soft_walk": test_soft_walk();
+      "soft_walk_writes": test_soft_walk_writes();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
