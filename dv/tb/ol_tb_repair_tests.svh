@@ -1137,11 +1137,17 @@ task automatic test_infield_rst_during_save();
   m = mid_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
   set_traffic(m, 0.0);
+  if (live[m]) begin
+    int addrs[$];
+    for (int a = 1; a < WINDOW_WORDS; a += 2) addrs.push_back(a);
+    load_stuck_cells(m, addrs, "rst_during_save");
+  end
   for (int offset = 0; offset < 12; offset++) begin
     bit stop_writes;
     drain_traffic(m);
     rule_hold[m] = 1'b0;
-    predict_soft(m);
+    if (live[m]) live_walk_begin(m);
+    else predict_soft(m);
     clear_irq();
     start_soft_walk();
     stop_writes = 1'b0;
@@ -1160,6 +1166,7 @@ task automatic test_infield_rst_during_save();
     join_none
     wait_ops(m, 1);
     wait_cycles(offset);
+    if (live[m]) olm_live_cut(m);
     pulse_rst(1);
     infield_group_shadow = 0;
     infield_group_active = 0;
@@ -1168,6 +1175,8 @@ task automatic test_infield_rst_during_save();
     drain_traffic(m);
     tb_check(ops_between(m, cycle_now() - 150, cycle_now()) == 0,
              $sformatf("offset %0d: test operations go on after rst_ni", offset));
+    if (live[m] && olm_live_walk_end(m) < 0)
+      tb_fail($sformatf("offset %0d: the collar left words redirected after rst_ni", offset));
     end_moves(m);
     for (int a = 0; a < WINDOW_WORDS; a++) begin
       bit err;
@@ -1187,9 +1196,18 @@ task automatic test_infield_mem_rst_mid_window();
   int m;
   m = 0;
   soft_bring_up(m, "", 1'b0);
+  if (live[m]) begin
+    int addrs[$];
+    for (int a = 2; a < 2 * WINDOW_WORDS; a += 5) addrs.push_back(a);
+    load_stuck_cells(m, addrs, "mem_rst_mid_window");
+  end
   drain_traffic(m);
-  predict_soft(m);
-  expect_aborted(m);
+  if (live[m]) begin
+    live_walk_begin(m);
+  end else begin
+    predict_soft(m);
+    expect_aborted(m);
+  end
   clear_irq();
   start_soft_walk();
   rule_hold[m] = 1'b0;
@@ -1199,7 +1217,9 @@ task automatic test_infield_mem_rst_mid_window();
   end_moves(m);
   wait_all_ready(mem_rst_release_cycle);
   wait_check_enable(1'b1);
+  live_resync(m);
   wait_done(run_budget_cycles);
+  if (live[m]) live_walk_aborted(m);
   check_run(0);
   wait_cycles(500);
   for (int i = 0; i < infield_test_cycles[m].size(); i++)
@@ -2376,7 +2396,8 @@ function automatic bit is_live_test(string name);
     "infield_soft_repair_column_time_writes", "sw_repair_in_service_writes",
     "sw_repair_live_window_writes", "infield_abort_writes", "infield_rst_ctrl_writes",
     "infield_memrst_writes", "infield_abort_during_repair_writes",
-    "infield_mem_rst_during_repair_writes", "infield_save_sweep_writes":
+    "infield_mem_rst_during_repair_writes", "infield_save_sweep_writes",
+    "infield_rst_during_save_writes", "infield_mem_rst_mid_window_writes":
       return 1'b1;
     default: return 1'b0;
   endcase
