@@ -1239,7 +1239,8 @@ task automatic test_infield_mem_rst_mid_window();
   end
   rule_hold[m] = 1'b0;
   run_soft(m);
-  tb_check(expect_verdict[m] == VERDICT_PASS, "model predicts no pass after mem_rst_ni");
+  tb_check(expect_verdict[m] == (live[m] ? VERDICT_FAIL : VERDICT_PASS),
+           "model differs for the run after mem_rst_ni");
   expect_ops(m, 0, "run after mem_rst_ni");
   finish_soft_test(m);
 endtask
