@@ -65,14 +65,26 @@ Weaknesses
      - Memories with coupling, decoder or retention faults never run in-field, MISR is never
        combined with BIRA or fail logging, and soft repair and software repair in service are
        not drawn.
-   * - Functional writes to faulty words are not exercised in software repair and window corner
-       tests
-     - The soft repair tests have followed variants (``*_writes`` and
-       ``infield_repair_write_sweep``) whose random writes reach every word. The software repair
-       tests in service (``sw_repair_in_service``, ``sw_repair_live_window``), the abort and
-       reset tests around a window and the collar's unit test ``soft_walk`` still keep writes off
-       the words that hold a fault or that a repair may move. The model can follow a software
-       request (``olm_live_sw_repair``), but no test uses it yet.
+   * - Functional writes to faulty words are not exercised in some window corner tests
+     - The soft repair, software repair in service, abort and reset tests have followed variants
+       (``*_writes``), and so has the collar's unit test (``soft_walk_writes``). These tests still
+       keep writes off the words that hold a fault or that a repair may move.
+       ``boot_during_soft_repair`` and ``infield_memrst_row_repair`` use fuse repairs with the
+       spare I/O or a spare row, and after ``mem_rst_ni`` the testbench copies only the array
+       words from the macro model into the reference model, not the spare cells.
+       ``sw_repair_rst_ctrl`` learns whether the register changed only from the repair outputs,
+       so a followed variant would take that outcome from the design. ``infield_busy_abort``,
+       ``infield_restore_collision``, ``infield_rowfast_commit``, ``infield_abort_fifo_full``,
+       ``infield_rerun_ucode_write``, ``infield_soft_repair_commit``,
+       ``infield_sw_repair_staying_row`` and ``infield_sw_repair_after_boundary`` have no
+       followed variant yet.
+   * - Followed walks guess at two points
+     - After an abort or ``rst_ni``, a pass write whose data equals the word's shadow entry may
+       be the first restore of the close. The model takes it as a pass write until the next test
+       operation decides, so a functional access to that word in between could be predicted
+       wrongly. A software request that reaches the block between the last operation of a pass
+       and its window boundary is served by the block at that boundary and by the model one
+       window later, so the followed tests write their requests well inside a pass.
    * - The followed walks take the interleaving from the pins
      - The model applies functional and test operations in the order the macro pins show them.
        That order is free by the specification, and the model checks each test operation against

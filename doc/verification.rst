@@ -105,6 +105,8 @@ entries by operation and then by memory.
        and to the array otherwise.
    * - ``olm_live_cut(mem)``
      - Let the pass in progress end early, for an abort or a controller reset.
+   * - ``olm_live_drop(mem)``
+     - Drop the window of a followed memory without a restore, as a collar reset does.
    * - ``olm_live_sw_repair(mem, row)``, ``olm_live_sw_result(mem)``
      - A free-row software request on a followed memory, and the entry it took (-1 none free, -2
        row already in a spare, -3 not served yet).
@@ -175,6 +177,38 @@ one window.
 Random writes of the followed tests keep off no word. A third of them go to the rows that hold a
 fault, so the faulty rows and the rows that a repair moves are written before their save, while
 they are redirected and after their restore.
+
+A free-row software request is handed to the model with ``olm_live_sw_repair`` when the testbench
+writes ``SW_REPAIR``, and a third of the traffic then goes to the requested row too. The model
+takes the entry where the specification changes the register: at the end of a pass while the
+row is redirected by the live window, or at the first restore of a repair window that holds the
+row alone. The tests therefore write a request while the row is being saved or well before the
+walk reaches it. A request that reached the block between the last operation of a pass and the
+window boundary would be served by the block at that boundary and by the model one window later.
+
+Before an abort or a ``rst_ni`` pulse the testbench calls ``olm_live_cut``. The cut lasts until
+the walk ends, because an abort can meet the saves of a window whose pass then never runs. After
+a cut, a pass write whose data equals the word's shadow entry may also be the first restore of
+the close. The model takes it as a pass write and lets the next operation decide, which is exact
+unless a functional access reaches that word in between.
+
+At the fall of ``mem_rst_ni`` the testbench drops the window in the model with
+``olm_live_drop`` and sets the model's repair to the fuse image. No test operation reaches the
+model from then on, because the collar drops those still in flight at a point the pins do not
+show. Once ``func_ready_o`` is high again the testbench copies every array word from the macro
+model into the reference model, and reads are compared only on bits written since the reset, as
+the specification voids functional data at a collar reset.
+
+The collar's unit testbench (``dv/unit/ol_collar_tb.sv``) follows its own soft walk in the same
+way without the C model. In ``soft_walk_writes`` it places one stuck-at cell in each of six rows
+of the walk, in the macro model and in a reference of its own that routes every word through
+the repair register it loaded. Each window command marks the words it will save and restore, so
+a test read of a word due for its save is the save, a test write of a word due for its restore
+is the restore, and any other test access is an element operation. A window that holds a faulty
+row repairs it while a spare is free, which takes both spares, and reruns its elements. The
+random traffic reaches every word of the walk, faulty and repaired rows included. Every
+functional read, every test read returning to the engine and, after the close, every word of
+the macro are checked against the reference.
 
 The fail map of a memory collects, per row, the bits that failed in its last run. The exhaustive
 search tries no spare I/O and then every bit in ascending order, and takes the first choice that
@@ -477,7 +511,9 @@ window-edge fault, the retention program in a window and free-row software repai
 repair words and the functional values before and after. Followed walks are checked against the whole walk
 on ``soft_two_rows`` with no traffic, and by hand on ``sa1`` and ``tf_down`` for writes before
 the save, while redirected (with a bit mask) and after the restore, with and without soft repair,
-and for refused operations. It also runs every case file. It is
+and for refused operations. Followed software requests are checked for a repair window alone
+(the stuck value saved into the spare), a row already in a spare and a row of the live window,
+and a dropped window and a cut that meets the saves of the next window are checked as well. It also runs every case file. It is
 built with any C99 compiler and takes the case folder as its
 argument, for example:
 
@@ -1992,6 +2028,52 @@ fixed.
        counted before its save, in the save's cycles, before the update, in the rerun, after it
        and after the restore, and each count must be above zero. Row 1 reads back after every
        walk.
+     - passing
+   * - ``sw_repair_in_service_writes``
+     - 1, 16
+     - ``sw_repair_in_service`` with memory 0 followed and the requests handed to the model. The
+       row of ``sa1`` is repaired by a repair window under writes to it, so a write before its
+       save leaves the stuck value in the spare. The same row again is refused, and the rows
+       0x300 (walk on memory 3) and the third row from the top (walk on memory 0) follow. Entry
+       or refusal, status and interrupt, repair outputs, ``REPAIR_W0``/``W1`` and every read
+       against the model.
+     - passing
+   * - ``sw_repair_live_window_writes``
+     - 1, 16
+     - ``sw_repair_live_window`` with a stuck-at cell, written at run time, in the requested row,
+       and the memory followed. The request is written while the live window saves the row.
+       Verdict and record, exactly the walk's own operations, and every read of the row before,
+       during and after its move into the spare against the model.
+     - passing
+   * - ``infield_abort_writes``, ``infield_rst_ctrl_writes``, ``infield_memrst_writes``
+     - 1, 16
+     - ``infield_abort``, ``infield_rst_ctrl`` and ``infield_memrst`` on memory 3 (memory 0 in
+       the one-memory build), followed, with stuck-at cells in 12 random words written to a
+       fault list at run time. The aborted walk keeps the model's record, ``rst_ni`` leaves no
+       word redirected after the collar's own restore, and after ``mem_rst_ni`` reads are
+       compared once their word is written again. A followed walk to the end follows each.
+     - passing
+   * - ``infield_abort_during_repair_writes``, ``infield_mem_rst_during_repair_writes``,
+       ``infield_rst_during_save_writes``, ``infield_mem_rst_mid_window_writes``
+     - 1, 16
+     - The test without ``_writes``, followed. The last two add stuck-at cells in the first
+       window's words.
+     - passing
+   * - ``infield_save_sweep_writes``
+     - 1, 16
+     - Stuck-at cells in words 3 to 7, then walks aborted in their first window. From the first
+       save read, a request to one of words 3 to 7 is presented in three cycles of four (seven
+       in ten are writes), so the saves issue in free cycles and by stealing. For every write
+       the first cycle of its request is counted from the save read of its word, and each offset
+       from -2 to +2 must occur: before the save, in the save's own cycle, while its data returns
+       and after. Memory 0 (two stages each way) and, in the sixteen-memory build, memory 1 (no
+       stage) each take at least 20 walks. The window's words are read back after each walk.
+     - passing
+   * - ``soft_walk_writes``
+     - ``ol_collar_tb``
+     - The collar's soft walk with six stuck rows under traffic that reaches them, checked
+       against the testbench's own reference (see Followed walks), on the 4,096 x 32,
+       8,192 x 64 and 256 x 8 collars.
      - passing
    * - ``infield_sw_repair_staying_row``
      - 1, 16
