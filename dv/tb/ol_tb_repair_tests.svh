@@ -1972,6 +1972,7 @@ task automatic test_infield_repair_write_sweep();
       pulse_mem_rst(2);
       wait_all_ready(mem_rst_release_cycle);
       wait_check_enable(1'b1);
+      live_resync(m);
       repair[m] = '{default: 0};
       model_repair(m);
       for (int a = 0; a < 3 << mem_col_bits(m); a++) begin
