@@ -104,10 +104,11 @@ module ol_sched
   localparam int unsigned VERDICT_DELAY = 2;
   localparam int unsigned DELAY_W = $clog2(VERDICT_DELAY + 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_BOOT,
     ST_START,
+    ST_FIT,
     ST_FORM,
     ST_CLAIM,
     ST_MARCH,
@@ -232,9 +233,12 @@ module ol_sched
   );
 
   // Batch fit
-  // The fit is registered, so each state that uses it is preceded by one that offers the same
-  // candidates. ST_START offers the whole group, which run_q.todo holds from ST_FORM on, and
-  // ST_REFIT offers the batch under the power fields that ST_APPLY has just committed.
+  // The fit has two register stages, so each state that uses it follows two cycles that offer the
+  // same candidates. ST_START and ST_FIT offer the whole group, which run_q.todo holds from
+  // ST_FIT on, and ST_REFIT offers the batch for two cycles under the power fields that ST_APPLY
+  // has just committed.
+  localparam int unsigned FIT_LATENCY = 2;
+
   logic [MAX_MEMS-1:0] in_group;
   logic [MAX_MEMS-1:0] over_budget;
   logic [MAX_MEMS-1:0] fit_cand;
@@ -397,6 +401,10 @@ module ol_sched
         run_d.todo = in_group;
         run_d.run_fail = 1'b0;
         run_d.aborting = 1'b0;
+        state_d = ST_FIT;
+      end
+
+      ST_FIT: begin
         state_d = ST_FORM;
       end
 
@@ -485,7 +493,10 @@ module ol_sched
       end
 
       ST_REFIT: begin
-        state_d = ST_RECALC;
+        pulse_d.delay = pulse_q.delay + 1'b1;
+        if (pulse_q.delay == DELAY_W'(FIT_LATENCY - 1)) begin
+          state_d = ST_RECALC;
+        end
       end
 
       ST_RECALC: begin
@@ -730,9 +741,10 @@ module ol_sched
              clk_i, rst_ni)
   `OL_ASSERT(a_mask_we_shrinks, march_mask_we_o |-> (march_mask_o & ~march_run_o.mask) == '0,
              clk_i, rst_ni)
-  `OL_ASSERT(a_fit_cand, state_q inside {ST_FORM, ST_RECALC} |-> $past(fit_cand) == fit_cand_now,
-             clk_i, rst_ni)
-  `OL_ASSERT(a_fit_power, state_q inside {ST_FORM, ST_RECALC} |-> $stable(fit_power), clk_i, rst_ni)
+  `OL_ASSERT(a_fit_cand, state_q inside {ST_FORM, ST_RECALC} |->
+             $past(fit_cand, FIT_LATENCY) == fit_cand_now, clk_i, rst_ni)
+  `OL_ASSERT(a_fit_power, state_q inside {ST_FORM, ST_RECALC} |->
+             $stable(fit_power) && $past(fit_power, FIT_LATENCY) == fit_power, clk_i, rst_ni)
   `OL_ASSERT(a_hold_in_batch, march_hold_o |-> run_type_o == RUN_PROD, clk_i, rst_ni)
   `OL_ASSERT(a_apply_idle, !run_active_o && !svc_pending_i |-> apply_o == '1, clk_i, rst_ni)
   `OL_ASSERT(a_done_ends_run, done_event_o |-> !run_active_o, clk_i, rst_ni)
