@@ -9,6 +9,9 @@ TOP = ol_mbist
 CONFIGS = 1 16
 RTL_F = rtl/ol_mbist.f
 LINT_WAIVERS = rtl/ol_lint.vlt
+# A build outside the parameter ranges, which elaboration must refuse with this message
+REFUSED_PARAMS = -G NUM_MEMS=17
+REFUSED_MESSAGE = ol_mbist: NUM_MEMS must be 1 to 16
 ELAB_BLACKBOX =
 SDC = syn/ol_mbist.sdc
 
@@ -83,12 +86,12 @@ ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
 .PHONY: help ci lint test model-selftest elab coverage mutants model formal synth pnr check-tools
-.PHONY: tool-versions
+.PHONY: tool-versions lint-refused
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
 	@echo "make ci        lint, test, elab, formal and mutants, as CI runs them"
-	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS)"
+	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS), and an illegal build refused"
 	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
@@ -103,12 +106,23 @@ help:
 ci: lint test elab formal mutants
 
 # lint
-lint: $(LINT_RUNS)
+lint: $(LINT_RUNS) lint-refused
 
 $(LINT_RUNS): lint-%:
 	@echo "lint NUM_MEMS=$*"
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GNUM_MEMS=$* $(LINT_WAIVERS) -F $(RTL_F)
 	$(SLANG) --quiet -Werror --top $(TOP) -G NUM_MEMS=$* -F $(RTL_F)
+
+lint-refused:
+	@echo "lint $(REFUSED_PARAMS), to be refused"
+	@command -v $(SLANG) >/dev/null || { echo "$(SLANG) is not on PATH"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@if $(SLANG) --quiet --top $(TOP) $(REFUSED_PARAMS) -F $(RTL_F) > $(BUILD)/lint/refused.log 2>&1; then \
+	  echo "the illegal build elaborated"; exit 1; \
+	fi
+	@grep -qF '$(REFUSED_MESSAGE)' $(BUILD)/lint/refused.log || \
+	  { echo "the illegal build was refused without \"$(REFUSED_MESSAGE)\""; \
+	    tail -n 5 $(BUILD)/lint/refused.log; exit 1; }
 
 # simulation
 test: model-selftest

@@ -40,6 +40,10 @@ Parameters and geometry
      - 0 to 2
      - register stages between the controller and the collar, each way
 
+Elaboration refuses a build with ``NUM_MEMS`` outside its range, column bits other than 1 or 2,
+more than 13 address bits, a width above 64, more than two stages either way, or fewer rows than
+an eight-word window spans. The lower limits of address bits and width are not checked.
+
 The default ``GEOM`` (``ol_pkg::GEOM_MIXED``) is the sixteen-memory build. Memory 0 of it is
 4,096 words of 32 bits with 2 column bits and two stages each way. The one-memory build is
 ``NUM_MEMS = 1`` with that memory 0.

@@ -1447,6 +1447,15 @@ sequence, before the monitor was taught both. The scoreboard caught a read that 
 claim, first in soak seed 6 and then in ``bira_claim_reads``, before the collar was fixed. The ownership rule
 has not fired.
 
+Illegal builds
+~~~~~~~~~~~~~~
+
+``ol_mbist`` checks ``NUM_MEMS`` at elaboration and each collar checks its own geometry, so an
+illegal build stops with an error that names the parameter. ``make lint`` elaborates the top with
+``NUM_MEMS = 17`` in slang and passes only if slang refuses it with the top's own message. The
+geometry checks were tried by hand in slang on collars with a bad geometry of each kind, and no
+make target runs them.
+
 Four instances on one JTAG chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

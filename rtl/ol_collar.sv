@@ -60,6 +60,24 @@ module ol_collar
   localparam int unsigned ROW_W = ADDR_W - COL_W;
   localparam logic [MAX_ROW_W-1:0] ROW_MASK = {MAX_ROW_W{1'b1}} >> (MAX_ROW_W - ROW_W);
 
+  // Elaboration checks
+  // The in-field walk counts the rows of a window in two bits, which holds for 1 or 2 column bits.
+  if (COL_W < 1 || COL_W > 2) begin : g_bad_col_bits
+    $error("ol_collar %0d: GEOM.col_bits must be 1 or 2", MEM_INDEX);
+  end
+  if (ADDR_W > MAX_ADDR_W) begin : g_bad_addr_bits
+    $error("ol_collar %0d: GEOM.addr_bits must be at most %0d", MEM_INDEX, MAX_ADDR_W);
+  end
+  if (DATA_W > MAX_DATA_W) begin : g_bad_data_width
+    $error("ol_collar %0d: GEOM.data_width must be at most %0d", MEM_INDEX, MAX_DATA_W);
+  end
+  if (ADDR_W < COL_W || (1 << ROW_W) < (WIN_WORDS >> COL_W)) begin : g_few_rows
+    $error("ol_collar %0d: GEOM has fewer rows than a window spans", MEM_INDEX);
+  end
+  if (GEOM.req_stages > 2 || GEOM.rsp_stages > 2) begin : g_bad_stages
+    $error("ol_collar %0d: GEOM allows at most two stages each way", MEM_INDEX);
+  end
+
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [COUNT_W-1:0] QUEUE_FULL = COUNT_W'(QUEUE_DEPTH);

@@ -71,6 +71,12 @@ module ol_mbist
   output logic [NUM_MEMS-1:0][IO_IDX_W-1:0]      mem_rep_io_o
 );
 
+  // Elaboration checks
+  // Each collar checks its own geometry.
+  if (NUM_MEMS < 1 || NUM_MEMS > MAX_MEMS) begin : g_bad_num_mems
+    $error("ol_mbist: NUM_MEMS must be 1 to %0d", MAX_MEMS);
+  end
+
   // Resets and isolation
   logic ctrl_rst_n;
   logic mem_rst_n;
