@@ -2,7 +2,6 @@
 ol_pkg.sv
 ol_sync.sv
 ol_rst_sync.sv
-ol_ram.sv
 ol_rst_ctrl.sv
 ol_stage.sv
 ol_tap.sv
