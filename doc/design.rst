@@ -95,6 +95,25 @@ the image from the bits that pass. A due boot load refreshes the image the same 
 precedes it. ``image_valid_o`` rises with the first update state after the reset, and the
 scheduler starts no production or in-field run and grants no repair window before it.
 
+Batch formation
+---------------
+
+``ol_sched_fit`` takes a candidate mask and keeps the candidates, in index order, while the sum
+of their weights stays within the budget, so a batch is always a prefix of the candidates. With
+fail logging the batch is the lowest candidate alone. The running sums come from a parallel
+prefix sum of four adder levels, and the fit registers after the second level and at its output,
+so no path through it is longer than two adder levels and a compare. Its result therefore
+describes the candidates and weights of two cycles before and the budget of one cycle before.
+
+The scheduler offers the same candidates for the two cycles before every state that takes the
+result. ``ST_START`` and ``ST_FIT`` offer the group before ``ST_FORM``, and ``ST_REFIT`` offers
+the batch for two cycles after a power commit before ``ST_RECALC``. The assertions
+``a_fit_cand`` and ``a_fit_power`` check both windows. Between batches the candidates and power
+fields stand still while the previous batch runs, so the second stage costs one cycle per
+production run and one per power commit, not one per batch. For example, March C- on memory 0
+alone takes 40,984 cycles from the start command to the done interrupt, one more than with a
+single stage (``make test``, ``offline_cm_time``).
+
 Engine
 ------
 

@@ -1545,7 +1545,7 @@ fixed.
      - 16
      - Nine memories of 256 to 1,024 words with 0 to 2 stages each way in one batch, within 10
        times the largest size plus 64 cycles.
-     - passing
+     - passing (10,265 of 10,304 cycles)
    * - ``budget_skip``
      - 16
      - Random weights and budget: a memory over the budget is skipped and sees no test
@@ -1707,7 +1707,7 @@ fixed.
      - 1, 16
      - March C- on memory 0 alone within 41,024 cycles from the ``CMD`` access cycle to the
        first cycle of ``irq_done_o``. The run prints ``MEASURED offline_cm_cycles=N``.
-     - passing (40,983 cycles)
+     - passing (40,984 cycles)
    * - ``infield_cm_time``
      - 1, 16
      - In-field March C- over memory 0 alone in the in-field group under 50% random load, within
