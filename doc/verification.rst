@@ -1343,7 +1343,9 @@ Rows 9, 12 and 34 then left the table, because their lines are gone: the schedul
 in-field walk's registers were packed into structs when ``ol_sched`` was split, so each of them
 is now one assignment of a whole struct. Row 11's line is the same assignment under the packed
 name (``run_d.hold``), so its text follows the new name, and row 8's line moved with the BIRA
-bookkeeping to ``ol_sched_results.sv``. The table keeps 33 rows.
+bookkeeping to ``ol_sched_results.sv``. Row 38 left later, because the geometry lookups of
+``ol_repair`` and ``ol_online`` now go through the package function ``ol_geom``, which indexes
+the geometry array instead of looping over the memories. The table keeps 32 rows.
 
 The two results of the row 36 loop are the same with the loop starting at 1. A pair of entries
 that share a row is still found, because entry 0 is still compared with every other entry while

@@ -110,29 +110,6 @@ module ol_online
     SVC_TO_REOPEN
   } svc_return_e;
 
-  // Base of a memory's last window: its word count less the window size
-  function automatic logic [MAX_ADDR_W-1:0] last_base(input logic [MEM_IDX_W-1:0] mem);
-    logic [MAX_ADDR_W-1:0] base;
-    base = '0;
-    for (int unsigned idx = 0; idx < NUM_MEMS; idx++) begin
-      if (MEM_IDX_W'(idx) == mem) begin
-        base = ({MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - int'(GEOM[idx].addr_bits))) & ~WIN_SPAN;
-      end
-    end
-    return base;
-  endfunction
-
-  function automatic logic [1:0] col_bits(input logic [MEM_IDX_W-1:0] mem);
-    logic [1:0] bits;
-    bits = '0;
-    for (int unsigned idx = 0; idx < NUM_MEMS; idx++) begin
-      if (MEM_IDX_W'(idx) == mem) begin
-        bits = GEOM[idx].col_bits;
-      end
-    end
-    return bits;
-  endfunction
-
   // Group and budget view
   logic [MAX_MEMS-1:0] in_group;
   logic [MAX_MEMS-1:0] over_budget;
@@ -179,20 +156,26 @@ module ol_online
   walk_state_t walk_d, walk_q;
   soft_state_t soft_d, soft_q;
 
-  logic [MAX_MEMS-1:0] mem_mask;
-  logic                mem_in_group;
-  logic                mem_over_budget;
-  logic                last_window;
-  logic                abort_now;
+  geom_t                 mem_geom;
+  logic [  MAX_MEMS-1:0] mem_mask;
+  logic                  mem_in_group;
+  logic                  mem_over_budget;
+  logic [MAX_ADDR_W-1:0] last_base;
+  logic                  last_window;
+  logic                  abort_now;
 
+  assign mem_geom = ol_geom(GEOM, NUM_MEMS, walk_q.mem);
   assign mem_mask = MAX_MEMS'(1) << walk_q.mem;
   assign mem_in_group = in_group[walk_q.mem];
   assign mem_over_budget = over_budget[walk_q.mem];
-  assign last_window = walk_q.base == last_base(walk_q.mem);
   assign abort_now = abort_i || walk_q.abort_held;
 
+  // Base of the memory's last window: its word count less the window size
+  assign last_base = ({MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - int'(mem_geom.addr_bits))) & ~WIN_SPAN;
+  assign last_window = walk_q.base == last_base;
+
   // Rows of the window, and the software request's row
-  logic [           1:0] mem_col_bits;
+  geom_t                 svc_geom;
   logic [MAX_ADDR_W-1:0] fail_offset;
   logic [    ROWS_W-1:0] fail_row_bit;
   logic [    ROWS_W-1:0] next_row_bit;
@@ -205,13 +188,13 @@ module ol_online
   logic [  MAX_MEMS-1:0] svc_mask;
   logic                  svc_state;
 
-  assign mem_col_bits = col_bits(walk_q.mem);
-  assign fail_offset = (cmp_i[walk_q.mem].addr - walk_q.base) >> mem_col_bits;
+  assign svc_geom = ol_geom(GEOM, NUM_MEMS, svc_req_i.mem);
+  assign fail_offset = (cmp_i[walk_q.mem].addr - walk_q.base) >> mem_geom.col_bits;
   assign fail_row_bit = ROWS_W'(1) << fail_offset[1:0];
   assign next_row_bit = soft_q.fail_rows & -soft_q.fail_rows;
 
   always_comb begin
-    next_row = MAX_ROW_W'(walk_q.base >> mem_col_bits);
+    next_row = MAX_ROW_W'(walk_q.base >> mem_geom.col_bits);
     for (int unsigned offset = 0; offset < ROWS_W; offset++) begin
       if (next_row_bit[offset]) begin
         next_row = next_row + MAX_ROW_W'(offset);
@@ -219,7 +202,7 @@ module ol_online
     end
   end
 
-  assign svc_addr = MAX_ADDR_W'(svc_req_i.row) << col_bits(svc_req_i.mem);
+  assign svc_addr = MAX_ADDR_W'(svc_req_i.row) << svc_geom.col_bits;
   assign svc_offset = svc_addr - walk_q.base;
   assign svc_same_mem = svc_req_i.mem == walk_q.mem;
   assign svc_in_window = svc_same_mem && svc_addr >= walk_q.base && svc_offset < MAX_ADDR_W'(WIN_WORDS);
@@ -290,6 +273,14 @@ module ol_online
       walk_d.abort_held = 1'b1;
     end
 
+    // A window runs with the configuration active at its open or slide
+    if (state_q == OL_OPEN || (state_q == OL_SLIDE && !abort_now)) begin
+      walk_d.alg = cfg_i.alg;
+      walk_d.background = cfg_i.background;
+      walk_d.either_down = cfg_i.either_down;
+      walk_d.soft_enable = cfg_i.soft_repair;
+    end
+
     unique case (state_q)
       OL_IDLE: begin
         if (start_i) begin
@@ -335,10 +326,6 @@ module ol_online
       end
 
       OL_OPEN: begin
-        walk_d.alg = cfg_i.alg;
-        walk_d.background = cfg_i.background;
-        walk_d.either_down = cfg_i.either_down;
-        walk_d.soft_enable = cfg_i.soft_repair;
         if (inj_ready_i) begin
           walk_d.open = 1'b1;
           state_d = OL_START;
@@ -489,17 +476,11 @@ module ol_online
       OL_SLIDE: begin
         if (abort_now) begin
           state_d = OL_CLOSE;
-        end else begin
-          walk_d.alg = cfg_i.alg;
-          walk_d.background = cfg_i.background;
-          walk_d.either_down = cfg_i.either_down;
-          walk_d.soft_enable = cfg_i.soft_repair;
-          if (inj_ready_i) begin
-            soft_d.svc_landed = soft_q.svc_landed | (soft_q.svc_inside & svc_leaving);
-            walk_d.base = walk_q.base + MAX_ADDR_W'(WIN_SLIDE);
-            walk_d.first = 1'b0;
-            state_d = OL_START;
-          end
+        end else if (inj_ready_i) begin
+          soft_d.svc_landed = soft_q.svc_landed | (soft_q.svc_inside & svc_leaving);
+          walk_d.base = walk_q.base + MAX_ADDR_W'(WIN_SLIDE);
+          walk_d.first = 1'b0;
+          state_d = OL_START;
         end
       end
 
@@ -656,7 +637,7 @@ module ol_online
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.addr_mode, cfg_i.retention_delay, op_i, pending_i.alg,
-                           pending_i.run, pending_i.window, cmp_i, fail_offset};
+                           pending_i.run, pending_i.window, cmp_i, fail_offset, mem_geom, svc_geom};
 
   // Window protocol
   logic inj_issue;
@@ -678,7 +659,7 @@ module ol_online
              busy_o && indexed_op |-> op_i.index >= walk_q.base && op_i.index <= walk_q.base + WIN_SPAN,
              clk_i, rst_ni)
   `OL_ASSERT(a_start_range,
-             march_start_o |-> march_run_o.last_index <= (last_base(walk_q.mem) | WIN_SPAN) &&
+             march_start_o |-> march_run_o.last_index <= (last_base | WIN_SPAN) &&
              march_run_o.last_index == march_run_o.base_index + WIN_SPAN, clk_i, rst_ni)
   `OL_ASSERT(a_start_open, march_start_o |-> walk_q.open && !march_busy_i, clk_i, rst_ni)
   `OL_ASSERT(a_mem_used, busy_o |-> MEMS_USED[walk_q.mem], clk_i, rst_ni)

@@ -77,6 +77,18 @@ package ol_pkg;
     };
   endfunction
 
+  // Geometry of memory mem in a build of num_mems memories, zero for a memory the build lacks
+  function automatic geom_t ol_geom(input geom_t [MAX_MEMS-1:0] geom_table,
+                                    input int unsigned num_mems,
+                                    input logic [MEM_IDX_W-1:0] mem);
+    return int'(mem) < num_mems ? geom_table[mem] : '0;
+  endfunction
+
+  // Row bits of a memory's address, zero for a zero geometry
+  function automatic logic [MAX_ROW_W-1:0] ol_row_mask(input geom_t mem_geom);
+    return {MAX_ROW_W{1'b1}} >> (MAX_ROW_W + int'(mem_geom.col_bits) - int'(mem_geom.addr_bits));
+  endfunction
+
   // Sixteen memories of mixed geometry, the default build
   // Memory 15 comes first, because a concatenation fills from the top index. An indexed
   // assignment pattern would read better, but tools disagree on how it maps a packed array.

@@ -101,15 +101,44 @@ module ol_repair
 
   // Row bits of a memory, the only ones its collar compares
   function automatic logic [MAX_ROW_W-1:0] row_mask(input logic [MEM_IDX_W-1:0] mem);
-    logic [MAX_ROW_W-1:0] mask;
-    mask = '0;
-    for (int unsigned idx = 0; idx < NUM_MEMS; idx++) begin
-      if (MEM_IDX_W'(idx) == mem) begin
-        mask = {MAX_ROW_W{1'b1}} >> (MAX_ROW_W + int'(GEOM[idx].col_bits) -
-                                     int'(GEOM[idx].addr_bits));
-      end
+    return ol_row_mask(ol_geom(GEOM, NUM_MEMS, mem));
+  endfunction
+
+  // A spare-row entry and the bits it covers in the register
+  typedef struct packed {
+    repair_t bits;
+    repair_t field;
+  } entry_t;
+
+  function automatic entry_t row_entry(input logic row1, input logic enable,
+                                       input logic [MAX_ROW_W-1:0] row);
+    entry_t entry;
+    entry = '0;
+    if (row1) begin
+      entry.bits.row1_en = enable;
+      entry.bits.row1 = row;
+      entry.field.row1_en = 1'b1;
+      entry.field.row1 = '1;
+    end else begin
+      entry.bits.row0_en = enable;
+      entry.bits.row0 = row;
+      entry.field.row0_en = 1'b1;
+      entry.field.row0 = '1;
     end
-    return mask;
+    return entry;
+  endfunction
+
+  // Lowest free spare-row entry, taking the row, or no entry when both are in use
+  function automatic entry_t free_row_entry(input logic row0_en, input logic row1_en,
+                                            input logic [MAX_ROW_W-1:0] row);
+    entry_t entry;
+    entry = '0;
+    if (!row0_en) begin
+      entry = row_entry(1'b0, 1'b1, row);
+    end else if (!row1_en) begin
+      entry = row_entry(1'b1, 1'b1, row);
+    end
+    return entry;
   endfunction
 
   // Fuse record check and decode
@@ -194,41 +223,33 @@ module ol_repair
   assign sw_image = (image_q[soft_mem_q] & ~sw_field_q) | (sw_bits_q & sw_field_q);
 
   // New entry of a software request
-  logic    sw_row1;
-  repair_t entry_bits;
-  repair_t entry_field;
+  entry_t sw_entry;
 
   always_comb begin
-    sw_row1 = sw_req_q.target == REP_ROW1 ||
-        (sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en);
-    entry_bits = '0;
-    entry_field = '0;
-    if (sw_req_q.target == REP_IO) begin
-      entry_bits.io_en   = sw_req_q.enable;
-      entry_bits.io_idx  = sw_req_q.value[IO_IDX_W-1:0];
-      entry_field.io_en  = 1'b1;
-      entry_field.io_idx = '1;
-    end else if (sw_row1) begin
-      entry_bits.row1_en = sw_req_q.enable || sw_req_q.target == REP_ROW_ANY;
-      entry_bits.row1 = sw_req_q.value;
-      entry_field.row1_en = 1'b1;
-      entry_field.row1 = '1;
-    end else begin
-      entry_bits.row0_en = sw_req_q.enable || sw_req_q.target == REP_ROW_ANY;
-      entry_bits.row0 = sw_req_q.value;
-      entry_field.row0_en = 1'b1;
-      entry_field.row0 = '1;
-    end
+    sw_entry = '0;
+    unique case (sw_req_q.target)
+      REP_IO: begin
+        sw_entry.bits.io_en = sw_req_q.enable;
+        sw_entry.bits.io_idx = sw_req_q.value[IO_IDX_W-1:0];
+        sw_entry.field.io_en = 1'b1;
+        sw_entry.field.io_idx = '1;
+      end
+      REP_ROW_ANY: begin
+        sw_entry = free_row_entry(image_q[sw_req_q.mem].row0_en, image_q[sw_req_q.mem].row1_en,
+                                  sw_req_q.value);
+      end
+      default: sw_entry = row_entry(sw_req_q.target == REP_ROW1, sw_req_q.enable, sw_req_q.value);
+    endcase
   end
 
   // Row repair of a memory in service: a row that an enabled entry already names is in a spare
   // row, and otherwise the lowest free entry takes it.
-  repair_t             row_image;
+  repair_t              row_image;
   logic [MAX_ROW_W-1:0] row_bits_mask;
-  logic                row_named;
-  row_result_e         row_choice;
-  repair_t             row_entry_bits;
-  repair_t             row_entry_field;
+  logic                 row_named;
+  entry_t               row_free;
+  row_result_e          row_choice;
+  entry_t               row_entry_new;
 
   assign row_image = image_q[row_req_i.mem];
 
@@ -238,23 +259,15 @@ module ol_repair
   assign row_named = (row_image.row0_en && (row_image.row0 & row_bits_mask) == row_req_i.row) ||
       (row_image.row1_en && (row_image.row1 & row_bits_mask) == row_req_i.row);
 
+  assign row_free = free_row_entry(row_image.row0_en, row_image.row1_en, row_req_i.row);
+
   always_comb begin
-    row_entry_bits = '0;
-    row_entry_field = '0;
+    row_entry_new = '0;
     if (row_named) begin
       row_choice = ROW_IN_SPARE;
-    end else if (!row_image.row0_en) begin
+    end else if (row_free.field != '0) begin
       row_choice = ROW_TAKEN;
-      row_entry_bits.row0_en = 1'b1;
-      row_entry_bits.row0 = row_req_i.row;
-      row_entry_field.row0_en = 1'b1;
-      row_entry_field.row0 = '1;
-    end else if (!row_image.row1_en) begin
-      row_choice = ROW_TAKEN;
-      row_entry_bits.row1_en = 1'b1;
-      row_entry_bits.row1 = row_req_i.row;
-      row_entry_field.row1_en = 1'b1;
-      row_entry_field.row1 = '1;
+      row_entry_new = row_free;
     end else begin
       row_choice = ROW_NO_FREE;
     end
@@ -385,8 +398,8 @@ module ol_repair
           soft_mem_d = row_req_i.mem;
           row_result_d = row_choice;
           row_svc_d = row_svc_i;
-          sw_bits_d = row_entry_bits;
-          sw_field_d = row_entry_field;
+          sw_bits_d = row_entry_new.bits;
+          sw_field_d = row_entry_new.field;
           // A row that takes no spare is answered without a chain operation, so a walk over a
           // memory whose fails cannot be repaired keeps its time.
           state_d = row_choice == ROW_TAKEN ? ST_CAPTURE : ST_FINISH;
@@ -408,8 +421,8 @@ module ol_repair
             target_d[sw_req_q.mem] = 1'b1;
             soft_mem_d = sw_req_q.mem;
             sw_any_d = sw_req_q.target == REP_ROW_ANY;
-            sw_bits_d = entry_bits;
-            sw_field_d = entry_field;
+            sw_bits_d = sw_entry.bits;
+            sw_field_d = sw_entry.field;
             state_d = ST_CAPTURE;
           end
         end
