@@ -179,7 +179,11 @@ collar ``m``'s active register from its segment in one cycle and sets its repair
 Other collars never change.
 
 ``image_o`` shows a collar's image only while its repair-loaded flag is set, because a collar
-reset clears the register without a chain operation.
+reset clears the register without a chain operation. A boot load, a scan and the non-target
+slots of a BIRA load write the bits that pass into the image. A soft or row repair writes none of
+them, because the image of every loaded collar already equals its register, and its target
+takes the new field at the update. ``make formal`` proves this in a harness of two memories
+(``ol_repair_image``).
 
 Row repairs of memories in service use one more operation. The walk holds ``row_req_i`` (memory
 and row) until ``row_done_o`` pulses with ``row_result_o``. ``ol_repair`` decides from the image

@@ -82,6 +82,12 @@ Weaknesses
    * - The netlist test runs without timing
      - ``make pnr`` runs one top-level test and the reset check on the synthesized netlist with
        the cell models' timing blocks off, and none on the routed netlist with its delays.
+   * - The repair image proof covers two memories and relies on assumptions
+     - ``ol_repair_image`` proves the image rule with two collars. The reset sequencer enters as
+       its contract, and the boot request, BIRA results and row requests as the assumptions of
+       the harness, which the scheduler, the walk and ``ol_bira`` are not proved to meet. The
+       proof has not been shown to fail on a planted fault, because bounded checking of the
+       90-cycle trace that reaches a repair did not finish.
    * - No sign-off DRC or LVS of the layout
      - ``make pnr`` checks the router's own DRC only. The PDK's DRC and LVS decks are not run on
        the merged GDS.
@@ -94,15 +100,4 @@ No test of the list is marked ``known`` at present.
 Mutants not yet caught
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - State
-   * - 39, the repair image held for every slot during a soft or row repair
-     - Survives every soft-repair and software repair test tried, ``repair_words_sw_repair``
-       included, and eqy finds it different from the unit. The image already equals every
-       collar's register when such a repair starts, so we expect no top-level test to catch it
-       (see "Mutants" in the verification document). Rows 10 and 36 already use the two waivers,
-       so the row is marked ``known`` in the table, and ``make mutants`` reports it apart as a
-       known survivor instead of failing on it.
+No mutant of the table survives unless waived.

@@ -960,6 +960,17 @@ the collar job over five minutes at a load average near 140.
      - pass
      - 31 s
      - Slides, whose restores share the bound but are not counted
+   * - During a soft or row repair, the image that holds every slot equals the image kept by the
+       earlier rule, which wrote the chain's bits into every slot but the target's new field, for
+       every collar with its repair loaded and for the memory of every row request it chooses an
+       entry for (``a_image_same``, ``a_row_pick_same``). Between operations the image of a
+       loaded collar is its register (``l_image_register``)
+     - ``ol_repair`` with two collars (``ol_repair_image``)
+     - prove (k-induction, depth 4)
+     - pass
+     - 139 s and 155 s in two runs on a loaded machine
+     - More than two memories. The reset sequencer is replaced by its contract, and the
+       scheduler, walk and BIRA by the assumptions listed below
    * - Every cover statement of a checker is reached (``*_cover.sby``)
      - all eight
      - cover (depth 12 to 30)
@@ -981,6 +992,22 @@ the words still live never exceed 8. A restore of a full window therefore takes 
 cycles. A bound of 2 cycles between writes failed the induction only from a state in which the
 first word to restore still waited for its save data. No invariant rules that state out yet,
 so 3 is the proved figure.
+
+The image harness wires ``ol_repair`` to two collars as the top does, with the collar status
+hidden during isolation and the chain controls gated by the controller's isolation. The resets
+and isolation levels are inputs held to the sequencer's contract from the design notes: each
+reset follows a cycle of isolation unless both assert together, isolation that rises alone is
+followed by the reset, and a collar reset lasts at least two cycles. The other inputs are free
+except for what the rest of the controller guarantees: a boot request falls in the cycle after a
+collar reset, BIRA results stand still during their load, and BIRA loads and row repairs name
+memories of the build. A row repair names a memory with a valid image and its repair loaded,
+except in the isolation cycle before a collar reset and the first cycle of the reset, which the
+walk needs to see it. The ``l_*`` invariants carry the induction. The main one states that,
+while a rotation runs undisturbed, the chain holds the captured registers still to come below the
+bits already shifted in. Unlike the other jobs, this one has not been shown to fail on a planted
+fault yet. The shortest trace that reaches a repair with loaded collars is about 90 cycles long,
+and bounded checking of a copy that took a row repair's new field into the image during the
+rotation had reached only cycle 12 after two minutes.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
@@ -1353,13 +1380,14 @@ it is the outer index. A bit held by three entries still gives its lowest
 entry a count of two, because that entry's count only lacks entry 0 when entry 0 is not among
 the three.
 
-Row 39 holds the image of every slot during a soft or row repair, where the unit holds only the
-target's new fields. We expect no top-level test to see it. Each chain operation shifts every
-collar's register back into place, and the image already equals those registers when a soft or
-row repair starts: the scan after ``rst_ni`` refills it, and after ``mem_rst_ni`` the boot run
-writes every memory's image from its fuse record. The bits that the mutant keeps are therefore
-the bits the chain would have written. This argument rests on the image rules of the
-specification and on the operation order of ``ol_repair``, not on a proof.
+Row 39 held the image of every slot during a soft or row repair, where the unit then held only
+the target's new field, and it survived every test. ``ol_repair`` now holds every slot during
+those repairs, so the term the row changed is gone and the row left the table. The image of a
+loaded collar already equals its register when such a repair starts, because the scan after
+``rst_ni`` refills it and, after ``mem_rst_ni``, the boot run writes every memory's image from
+its fuse record, so the bits the chain would write are the bits the image holds. The job
+``ol_repair_image`` of ``make formal`` proves this in the system (see "Formal proofs"), and the
+table keeps 31 rows.
 
 Test plan
 ---------

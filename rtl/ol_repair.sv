@@ -217,9 +217,10 @@ module ol_repair
   assign chain_bit = slot_target && slot_field ? new_bit : chain_data_i;
 
   // A software write or a BIRA load reaches the image only at the update, so a cancelled one
-  // leaves no trace.
-  assign image_hold = (op_q inside {OP_SOFT, OP_ROW} && slot_target && field_span[bit_q]) ||
-      (op_q == OP_BIRA && slot_target);
+  // leaves no trace. A soft or row repair holds every slot, because the image of a collar with
+  // its repair loaded already equals what the chain brings back, and the image of any other
+  // collar is rewritten by its boot load before it is used.
+  assign image_hold = op_q inside {OP_SOFT, OP_ROW} || (op_q == OP_BIRA && slot_target);
   assign sw_image = (image_q[soft_mem_q] & ~sw_field_q) | (sw_bits_q & sw_field_q);
 
   // New entry of a software request
