@@ -1365,6 +1365,9 @@ the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
        ``infield_mem_rst_during_repair``, and then ``repair_words_sw_repair`` at both
        configurations. eqy found the unit and the mutant different within 2 cycles from a free
        start, where the chain can return any bits
+   * - Rows 2, 6, 11, 13, 20, 23, 27 and 33, after the two-stage fit, the collar's elaboration
+       checks, the geometry lookup and the repair image change moved their lines
+     - all killed
 
 Rows 9, 12 and 34 then left the table, because their lines are gone: the scheduler's and the
 in-field walk's registers were packed into structs when ``ol_sched`` was split, so each of them
