@@ -1007,7 +1007,7 @@ while a rotation runs undisturbed, the chain holds the captured registers still 
 bits already shifted in. Unlike the other jobs, this one has not been shown to fail on a planted
 fault yet. The shortest trace that reaches a repair with loaded collars is about 90 cycles long,
 and bounded checking of a copy that took a row repair's new field into the image during the
-rotation had reached only cycle 12 after two minutes.
+rotation reached cycle 48 before the 1800 s time-out of its job file.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
