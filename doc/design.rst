@@ -95,6 +95,28 @@ the image from the bits that pass. A due boot load refreshes the image the same 
 precedes it. ``image_valid_o`` rises with the first update state after the reset, and the
 scheduler starts no production or in-field run and grants no repair window before it.
 
+Batch formation
+---------------
+
+``ol_sched_fit`` takes a candidate mask and keeps the candidates, in index order, while the sum
+of their weights stays within the budget, so a batch is always a prefix of the candidates. With
+fail logging the batch is the lowest candidate alone. The running sums come from a parallel
+prefix sum of four adder levels, and the fit registers after the second level and at its output,
+so no path through it is longer than two adder levels and a compare. Its result therefore
+describes the candidates and weights of two cycles before and the budget of one cycle before.
+
+The scheduler offers the same candidates for the two cycles before every state that takes the
+result. ``ST_START`` and ``ST_FIT`` offer the group before ``ST_FORM``, and ``ST_REFIT`` offers
+the batch for two cycles after a power commit before ``ST_RECALC``. The assertions
+``a_fit_cand`` and ``a_fit_power`` check both windows. Between batches the candidates and power
+fields stand still while the previous batch runs, so the second stage costs one cycle per
+production run and one per power commit, not one per batch. For example, March C- on memory 0
+alone takes 40,984 cycles from the start command to the done interrupt, one more than with a
+single stage (``make test``, ``offline_cm_time``). On the netlist of ``make synth`` at the slow
+corner, the longest path into the fit runs from the scheduler state through the candidate choice
+and the first two adder levels and arrives after 8.5 ns of the 15.6 ns period (6.85 ns of slack),
+and the second stage arrives after 6.0 ns. The single-stage fit needed about 14 ns.
+
 Engine
 ------
 
@@ -160,7 +182,11 @@ collar ``m``'s active register from its segment in one cycle and sets its repair
 Other collars never change.
 
 ``image_o`` shows a collar's image only while its repair-loaded flag is set, because a collar
-reset clears the register without a chain operation.
+reset clears the register without a chain operation. A boot load, a scan and the non-target
+slots of a BIRA load write the bits that pass into the image. A soft or row repair writes none of
+them, because the image of every loaded collar already equals its register, and its target
+takes the new field at the update. ``make formal`` proves this in a harness of two memories
+(``ol_repair_image``).
 
 Row repairs of memories in service use one more operation. The walk holds ``row_req_i`` (memory
 and row) until ``row_done_o`` pulses with ``row_result_o``. ``ol_repair`` decides from the image

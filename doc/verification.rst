@@ -1060,6 +1060,17 @@ the collar job over five minutes at a load average near 140.
      - pass
      - 31 s
      - Slides, whose restores share the bound but are not counted
+   * - During a soft or row repair, the image that holds every slot equals the image kept by the
+       earlier rule, which wrote the chain's bits into every slot but the target's new field, for
+       every collar with its repair loaded and for the memory of every row request it chooses an
+       entry for (``a_image_same``, ``a_row_pick_same``). Between operations the image of a
+       loaded collar is its register (``l_image_register``)
+     - ``ol_repair`` with two collars (``ol_repair_image``)
+     - prove (k-induction, depth 4)
+     - pass
+     - 139 s and 155 s in two runs on a loaded machine
+     - More than two memories. The reset sequencer is replaced by its contract, and the
+       scheduler, walk and BIRA by the assumptions listed below
    * - Every cover statement of a checker is reached (``*_cover.sby``)
      - all eight
      - cover (depth 12 to 30)
@@ -1081,6 +1092,22 @@ the words still live never exceed 8. A restore of a full window therefore takes 
 cycles. A bound of 2 cycles between writes failed the induction only from a state in which the
 first word to restore still waited for its save data. No invariant rules that state out yet,
 so 3 is the proved figure.
+
+The image harness wires ``ol_repair`` to two collars as the top does, with the collar status
+hidden during isolation and the chain controls gated by the controller's isolation. The resets
+and isolation levels are inputs held to the sequencer's contract from the design notes: each
+reset follows a cycle of isolation unless both assert together, isolation that rises alone is
+followed by the reset, and a collar reset lasts at least two cycles. The other inputs are free
+except for what the rest of the controller guarantees: a boot request falls in the cycle after a
+collar reset, BIRA results stand still during their load, and BIRA loads and row repairs name
+memories of the build. A row repair names a memory with a valid image and its repair loaded,
+except in the isolation cycle before a collar reset and the first cycle of the reset, which the
+walk needs to see it. The ``l_*`` invariants carry the induction. The main one states that,
+while a rotation runs undisturbed, the chain holds the captured registers still to come below the
+bits already shifted in. Unlike the other jobs, this one has not been shown to fail on a planted
+fault yet. The shortest trace that reaches a repair with loaded collars is about 90 cycles long,
+and bounded checking of a copy that took a row repair's new field into the image during the
+rotation reached cycle 48 before the 1800 s time-out of its job file.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
@@ -1438,12 +1465,17 @@ the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
        ``infield_mem_rst_during_repair``, and then ``repair_words_sw_repair`` at both
        configurations. eqy found the unit and the mutant different within 2 cycles from a free
        start, where the chain can return any bits
+   * - Rows 2, 6, 11, 13, 20, 23, 27 and 33, after the two-stage fit, the collar's elaboration
+       checks, the geometry lookup and the repair image change moved their lines
+     - all killed
 
 Rows 9, 12 and 34 then left the table, because their lines are gone: the scheduler's and the
 in-field walk's registers were packed into structs when ``ol_sched`` was split, so each of them
 is now one assignment of a whole struct. Row 11's line is the same assignment under the packed
 name (``run_d.hold``), so its text follows the new name, and row 8's line moved with the BIRA
-bookkeeping to ``ol_sched_results.sv``. The table keeps 33 rows.
+bookkeeping to ``ol_sched_results.sv``. Row 38 left later, because the geometry lookups of
+``ol_repair`` and ``ol_online`` now go through the package function ``ol_geom``, which indexes
+the geometry array instead of looping over the memories. The table keeps 32 rows.
 
 The two results of the row 36 loop are the same with the loop starting at 1. A pair of entries
 that share a row is still found, because entry 0 is still compared with every other entry while
@@ -1451,13 +1483,14 @@ it is the outer index. A bit held by three entries still gives its lowest
 entry a count of two, because that entry's count only lacks entry 0 when entry 0 is not among
 the three.
 
-Row 39 holds the image of every slot during a soft or row repair, where the unit holds only the
-target's new fields. We expect no top-level test to see it. Each chain operation shifts every
-collar's register back into place, and the image already equals those registers when a soft or
-row repair starts: the scan after ``rst_ni`` refills it, and after ``mem_rst_ni`` the boot run
-writes every memory's image from its fuse record. The bits that the mutant keeps are therefore
-the bits the chain would have written. This argument rests on the image rules of the
-specification and on the operation order of ``ol_repair``, not on a proof.
+Row 39 held the image of every slot during a soft or row repair, where the unit then held only
+the target's new field, and it survived every test. ``ol_repair`` now holds every slot during
+those repairs, so the term the row changed is gone and the row left the table. The image of a
+loaded collar already equals its register when such a repair starts, because the scan after
+``rst_ni`` refills it and, after ``mem_rst_ni``, the boot run writes every memory's image from
+its fuse record, so the bits the chain would write are the bits the image holds. The job
+``ol_repair_image`` of ``make formal`` proves this in the system (see "Formal proofs"), and the
+table keeps 31 rows.
 
 Test plan
 ---------
@@ -1546,6 +1579,15 @@ written, on a run started through the TAP and on test operations in the collar's
 sequence, before the monitor was taught both. The scoreboard caught a read that met a BIRA
 claim, first in soak seed 6 and then in ``bira_claim_reads``, before the collar was fixed. The ownership rule
 has not fired.
+
+Illegal builds
+~~~~~~~~~~~~~~
+
+``ol_mbist`` checks ``NUM_MEMS`` at elaboration and each collar checks its own geometry, so an
+illegal build stops with an error that names the parameter. ``make lint`` elaborates the top with
+``NUM_MEMS = 17`` in slang and passes only if slang refuses it with the top's own message. The
+geometry checks were tried by hand in slang on collars with a bad geometry of each kind, and no
+make target runs them.
 
 Four instances on one JTAG chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1636,7 +1678,7 @@ fixed.
      - 16
      - Nine memories of 256 to 1,024 words with 0 to 2 stages each way in one batch, within 10
        times the largest size plus 64 cycles.
-     - passing
+     - passing (10,265 of 10,304 cycles)
    * - ``budget_skip``
      - 16
      - Random weights and budget: a memory over the budget is skipped and sees no test
@@ -1798,7 +1840,7 @@ fixed.
      - 1, 16
      - March C- on memory 0 alone within 41,024 cycles from the ``CMD`` access cycle to the
        first cycle of ``irq_done_o``. The run prints ``MEASURED offline_cm_cycles=N``.
-     - passing (40,983 cycles)
+     - passing (40,984 cycles)
    * - ``infield_cm_time``
      - 1, 16
      - In-field March C- over memory 0 alone in the in-field group under 50% random load, within
