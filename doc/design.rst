@@ -7,50 +7,77 @@ cycle by cycle, so that each unit can be written and tested on its own.
 
 Every type named below lives in ``ol_pkg``. Memory ``m`` has the geometry ``GEOM[m]``: address
 bits ``A`` (8 to 13), data width ``W`` (8 to 64), column bits ``C`` (1 or 2), request stages
-``S_req`` and return stages ``S_rsp`` (0 to 2). Per-memory buses are ``MAX_DATA_W`` and
+``R`` and return stages ``S`` (0 to 2). Per-memory buses are ``MAX_DATA_W`` and
 ``MAX_ADDR_W`` wide and the bits above a memory's own width are driven to zero and ignored.
 
 Resets and isolation
 --------------------
 
-``ol_rst_ctrl`` produces the controller reset ``ctrl_rst_n`` (every unit except the collars and
-the request and return stages' far side), the collar reset ``mem_rst_n``, and two isolation
-levels. When ``rst_ni`` falls alone, ``ctrl_iso`` is raised first, through a synchronizer, and
-the controller reset asserts one cycle after it. The same holds for ``mem_rst_ni`` alone with
-``mem_iso``. Both internal resets are released synchronously, and the isolation drops one cycle
-after the release. When both inputs are low together the internal resets assert at once, because
-the clock may not run at power-up. The sequencers take that power-up reset from ``ol_rst_sync``,
-a two-flop reset synchronizer that asserts with the OR of the inputs and releases at the second
-edge after it, so every internal reset and isolation level is a flop output released on a clock
-edge. The OR itself reaches only the flops of ``ol_rst_sync`` and of the request synchronizer.
-A reset input that falls is held in a flop with an
-asynchronous set until its side is isolated, so a pulse shorter than a clock period still runs
-the whole sequence. ``ol_rst_ctrl`` also gives a busy level per side, high from the input's fall
-to the release of the internal reset. The top gates ``pready_o`` with the controller's busy level
-and each collar's ``func_req_i`` and ``func_ready_o`` with the memory side's, so the ports stop
-taking transfers in the cycle the reset input falls.
+``ol_rst_ctrl`` produces the controller reset ``ctrl_rst_n`` (every unit except the collars), the
+collar reset ``mem_rst_n``, and two isolation levels. When ``rst_ni`` falls alone, ``ctrl_iso`` is
+raised first, through a synchronizer, and the controller reset asserts one cycle after it. The
+same holds for ``mem_rst_ni`` alone with ``mem_iso``. Both internal resets are released
+synchronously, and the isolation drops one cycle after the release. When both inputs are low
+together the internal resets assert at once, because the clock may not run at power-up. The
+sequencers take that power-up reset from ``ol_rst_sync``, a two-flop reset synchronizer that
+asserts with the OR of the inputs and releases at the second edge after it, so every internal
+reset and isolation level is a flop output released on a clock edge. The OR itself reaches only
+the flops of ``ol_rst_sync`` and of the request synchronizer. A reset input that falls is held in
+a flop with an asynchronous set until its side is isolated, so a pulse shorter than a clock
+period still runs the whole sequence. ``ol_rst_ctrl`` also gives a busy level per side, high from
+the input's fall to the release of the internal reset. The top gates ``pready_o`` with the
+controller's busy level and each collar's ``func_req_i`` and ``func_ready_o`` with the memory
+side's, so the ports stop taking transfers in the cycle the reset input falls. None of this
+sequencing changes with the registered collar interface.
 
-The top gates every controller-to-collar signal (test op valid, ``collar_ctrl_t``, chain shift,
-capture and update) with ``~ctrl_iso`` and every collar-to-controller signal (``collar_ret_t``,
-``collar_stat_t``) with ``~mem_iso``. A flop on one side of the boundary therefore never sees
-the other side's asynchronous reset assertion. The collars also read ``ctrl_iso`` as
-``ctrl_reset_i`` to learn that the controller is in reset.
+Every signal between the controller and a collar leaves a flop and reaches a flop, with wire only
+in between, so the isolation cannot sit as a gate on the wire any more. It gates the input of the
+first flop on the receiving side instead:
+
+- Toward a collar, the collar's control register ``ctrl_q``, the enqueue of its test queue, its
+  chain segment and chain input flop, and the enable of its repair register all take the raw
+  ``ctrl_iso`` level at their input. Nothing the controller sends is taken from the first cycle
+  ``ctrl_iso`` is high until it falls, which is one cycle after the controller's release.
+- Toward the controller, the first flop of the return path (the first return stage, or the
+  engine's credit counter and ``ol_resp``'s beat register when ``S`` is 0) takes ``ret_o`` gated
+  by ``mem_iso`` as today. The status path gates its first flop (the first status stage, or the
+  scheduler's status view register when ``S`` is 0) the same way.
+- The request stages, the chain stages and ``ol_repair``'s chain register clear while
+  ``mem_iso`` is high, so no op, control or chain strobe that was in flight when a collar reset
+  started reaches the collar after its release.
+
+The sending flops themselves are reset by their own side's reset. Their async reset asserts one
+cycle after the isolation rose, so the receiving flops are already closed when it comes. The
+collars also register ``ctrl_iso`` into ``ctrl_reset_q`` to learn that the controller is in
+reset, one cycle after the isolation rises.
+
+The returning chain bit of the last collar is not isolated, as before. It reaches only
+``ol_repair``'s data side during a rotation, and a collar reset cancels that operation (see Repair
+chain).
 
 Test bus
 --------
 
-``ol_march`` drives ``op_o`` from a register. Each collar sees it ``S_req`` cycles later through
+``ol_march`` drives ``op_o`` from a register. Each collar sees it ``R`` cycles later through
 ``ol_stage``. ``ol_resp`` of every memory sees the op in the cycle it is issued, before the
 stages.
 
-A collar enqueues every op whose mask bit is set. When an indexed op (write or read) reaches
-the head of the queue with an index at or above the memory's word count, it is dropped without
-a macro access. Every op that leaves the queue, dropped or not, returns exactly one credit in
+The request stages carry the collar controls (``collar_ctrl_t``) beside the op, in a payload of
+``$bits(test_op_t) + $bits(collar_ctrl_t)`` bits. An op and a control that leave the controller in
+the same cycle therefore reach the collar in the same cycle, and one that leaves later arrives
+later. The request stages clear on ``mem_iso`` only. They no longer clear on ``resync``, because
+the resync itself travels in them (see Resynchronization).
+
+A collar enqueues every op whose mask bit is set, unless ``ctrl_iso`` is high or its own flush
+(``ctrl_reset_q`` or ``ctrl_q.resync``) is set. When an indexed op (write or read) reaches the
+head of the queue with an index at or above the memory's word count, it is dropped without a
+macro access. Every op that leaves the queue, dropped or not, returns exactly one credit in
 ``ret_o.credit`` in that cycle. The engine thus decrements the credit count of every masked
 memory for every op, and no op is ever lost from the count.
 
 The queue has ``QUEUE_DEPTH`` (8) entries. With two request and two return stages the credit
-round trip is at most seven cycles, so offline the engine never waits for a credit.
+round trip is at most seven cycles, so offline the engine never waits for a credit. Neither the op
+path nor the return path gains a flop with the registered collar interface.
 
 A read leaves the queue in cycle ``u`` and reaches the macro in that cycle. The macro returns
 its data in ``u+1``, and the collar puts it on ``ret_o`` (valid, data) in ``u+1`` without a
@@ -58,36 +85,148 @@ register. A fence leaves the queue in ``u`` and its beat (valid, fence) appears 
 fence beat always follows the data of every read issued before it. ``ol_resp`` registers the
 beat on entry.
 
+Every input of the macro (enables, address, data, mask and the repair inputs) is a function of
+the collar's own flops and its functional port only. The flush that stops test-side issue comes
+from ``ctrl_reset_q`` and ``ctrl_q.resync``, and the repair bypass from ``ctrl_q``. This removes
+the path from the scheduler's resync counter through the flush logic to ``mem_din_o``.
+
+Collar interface timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``R`` and ``S`` are the memory's request and return stages (0 to 2). ``CHAIN_STAGES`` is 2 for
+every memory. A latency is counted from the cycle in which the value is on the output of its
+sending flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 20 20 22
+
+   * - Signal
+     - Sending flop
+     - Path
+     - Receiving flop
+     - Latency
+   * - test op
+     - ``ol_march`` op register
+     - ``R`` request stages
+     - collar test queue
+     - at the collar input in cycle ``R``, at the queue head from ``R+1``
+   * - ``claim``, ``finish``, ``release_svc``, ``repair_bypass``
+     - scheduler pulse register, ``release_q``, ``run_q.bypass``
+     - ``R`` request stages, beside the op
+     - collar ``ctrl_q``
+     - in ``ctrl_q`` in ``R+1``, mode and ``owned`` change in ``R+2``
+   * - ``resync``
+     - ``resync_q`` in ``ol_sched_collars``
+     - ``R`` request stages, beside the op
+     - collar ``ctrl_q``
+     - collar flush in ``R+1``
+   * - controller reset
+     - ``ctrl_iso`` in ``ol_rst_ctrl``
+     - wire
+     - collar ``ctrl_reset_q``
+     - collar flush one cycle after ``ctrl_iso`` rises
+   * - chain ``capture``, ``shift``, ``update[m]``
+     - ``ol_repair`` chain register, one cycle after the sequencer state
+     - ``CHAIN_STAGES`` chain stages, the same for every collar
+     - segment, chain input flop, repair register
+     - acted on by every collar in the third cycle after the sequencer state
+   * - chain data
+     - ``ol_repair`` ``chain_out_q``, or the previous collar's segment bit 0
+     - wire
+     - collar ``chain_in_q``
+     - one flop per hop, at every shift the collars see
+   * - return (credit, valid, fence, data)
+     - collar queue and beat registers, macro output
+     - ``S`` return stages
+     - engine credit counter, ``ol_resp`` beat register
+     - ``S``, unchanged
+   * - status (``collar_stat_t``)
+     - collar ``stat_q``
+     - ``S`` status stages beside the return stages
+     - scheduler status view
+     - the view shows in cycle ``x+S+2`` the collar state of cycle ``x``
+   * - returning chain bit
+     - last collar's segment bit 0
+     - wire
+     - ``ol_repair`` data side into ``chain_out_q``
+     - same shift
+
+As a rule of thumb, a control from the scheduler changes the collar's mode ``R+2`` cycles after
+it leaves, and the scheduler sees the change ``R+S+4`` cycles after it left. A chain strobe acts
+three cycles after the sequencer state that issues it, whatever ``R`` is.
+
 Ownership and modes
 -------------------
 
 A collar is in one of three modes (``collar_mode_e``). In service it is a multiplexer. A
-``claim`` pulse moves it to claimed: from the next cycle every functional request is accepted at
-once and answered with an error, and ``stat_o.owned`` rises once the last accepted functional
-read has returned its data. The scheduler starts no op toward a collar before ``owned``. A
-``finish`` pulse moves a claimed collar to dirty: functional writes reach the macro again, and
-functional reads are answered with an error until a ``release_svc`` pulse returns the memory to
-service. The mode lives in the collar, so it survives the controller reset.
+``claim`` in ``ctrl_q`` moves it to claimed: from the next cycle every functional request is
+accepted at once and answered with an error, and ``owned_q`` rises in that cycle, or one cycle
+later when a functional read was accepted in the cycle of the claim. A ``finish`` moves a claimed
+collar to dirty: functional writes reach the macro again, and functional reads are answered with
+an error until a ``release_svc`` returns the memory to service. The mode lives in the collar, so it
+survives the controller reset.
 
-``stat_o.refused`` pulses for every functional request answered with an error.
-``stat_o.test_idle`` is high when the queue is empty, no return beat is pending and no window
-restore is outstanding.
+Test ops may reach a collar before it owns the macro. They wait in the queue, because the queue
+issues offline only while ``owned_q`` is set, and the claim always arrives first, because it
+travels in the same stages ahead of the ops. The scheduler therefore no longer waits for
+``owned`` before it starts the engine. ``ST_FORM`` pulses the claim (with ``repair_bypass`` for a
+BIRA run) and ``ST_CLAIM`` lasts exactly one cycle, in which it pulses ``march_start``, or on an
+abort pulses ``finish`` and goes to idle. That finish needs no wait either, since it follows the
+claim through the same stages. The engine's microcode fetch and its first ops overlap the claim's
+trip to the collar.
+
+The last op of a batch always leaves the collar queue before the finish arrives. The engine
+reports done only with every credit home, and the finish leaves after ``ST_DRAIN`` and
+``ST_VERDICT``. Even without that, the finish would follow the op through the same stages. The
+bypass is cleared in the cycle the finish pulse leaves, so both reach ``ctrl_q`` together and the
+repair outputs return with the move to dirty.
+
+The scheduler sees the collars through its status view. A mode it has just sent is not visible
+there for ``R+S+4`` cycles, so ``ol_sched_collars`` keeps, per memory, the mode implied by the last
+control it sent and a settle count loaded with ``R+S+4`` when it sends one. While the count runs,
+that mode replaces the view's mode for every user: the scheduler's own checks, ``release_d``,
+``MEM_STATUS``, the walk's ``in_service_i`` and ``ol_repair``'s ``mem_offline_i``. After a
+controller reset no count runs and the view is used, which is valid ``S+2`` cycles after the
+release and therefore well before the end of the resynchronization.
+
+``stat_q`` is a register in the collar. It holds ``mode``, ``owned``, ``test_idle``,
+``window_open``, ``repair_loaded`` and ``refused``, each one cycle after the collar's own value,
+and its reset value is that of a collar just out of reset (service, not owned, idle, no window,
+repair not loaded, nothing refused). ``refused`` is high for every functional request answered
+with an error, one cycle after ``func_err_o``. ``test_idle`` is high when the queue is empty, no
+return beat is pending and no window restore is outstanding. The status stages clear on
+``mem_iso`` only, so a resync does not blank the status.
 
 Resynchronization
 -----------------
 
-After the release of either core reset the scheduler holds ``resync`` for ``RESYNC_CYCLES``
-cycles. During it the collars empty their test queues (not their own window restore) and drop
-pending beats, the stages clear, ``ol_march`` sets every credit count to ``QUEUE_DEPTH``,
-``ol_resp`` empties its expectation queue and the engine clears its count of reads in flight. The
-scheduler then waits until every collar reports ``test_idle`` before it starts anything.
+After the release of either core reset the scheduler holds ``resync`` for ``RESYNC_CYCLES`` (8)
+cycles. ``resync_q`` is now a register in ``ol_sched_collars`` with the same cycles as before: it
+is set from the first cycle after a controller release, or from the second cycle after a collar
+release. During it ``ol_march`` sets every credit count to ``QUEUE_DEPTH`` and issues nothing,
+``ol_resp`` empties its expectation queue, the return stages clear and the engine clears its count
+of reads in flight. The same level travels through the request stages, and each collar empties
+its test queue (not its own window restore) and drops pending beats while ``ctrl_q.resync`` is
+set, ``R+1`` cycles later than the controller. The scheduler then waits until its view shows
+every collar ``test_idle`` and none claimed before it starts anything.
 
-The collar side of the scheduler (the collar status view, this count, the readiness, the memory
-state for ``MEM_STATUS`` and the registered collar controls) sits in ``ol_sched_collars``, and
-the pending run requests of ``CMD`` writes sit in ``ol_sched_requests``. ``ol_sched_results``
-holds the verdicts, which the batch steps write through masks by kind (clear, skipped,
-cancelled, aborted, judged) and the walk through its own write port, and the BIRA bookkeeping.
-``ol_sched`` itself holds the choice of run and the batch sequence.
+No op is lost to the collar's delayed flush. If the controller's resync is high for the last time
+in cycle ``c``, the engine decides its first op in ``c+1`` at the earliest and the op leaves in
+``c+2``. It reaches the collar in ``c+2+R``, one cycle after ``ctrl_q.resync`` has fallen. An
+assertion in the collar checks that no op with its mask bit reaches it while its flush is set.
+Ops that were in the request stages when a reset started never reach the collar (see Resets and
+isolation), and ops already in the queue are flushed there. Every return the collar produces
+before its flush either enters a return stage that is reset or cleared, or reaches the engine and
+``ol_resp`` inside their own resync.
+
+The collar side of the scheduler (the collar status view and the settle counts, this count, the
+readiness, the memory state for ``MEM_STATUS`` and the registered collar controls) sits in
+``ol_sched_collars``, and the pending run requests of ``CMD`` writes sit in
+``ol_sched_requests``. ``ol_sched_results`` holds the verdicts, which the batch steps write
+through masks by kind (clear, skipped, cancelled, aborted, judged) and the walk through its own
+write port, and the BIRA bookkeeping. ``ol_sched`` itself holds the choice of run and the batch
+sequence.
 
 After a controller reset ``ol_repair`` has an empty image. As soon as it is idle and no collar
 waits for a boot load, it runs a scan: one capture and one rotation with no target, which fills
@@ -149,15 +288,66 @@ all carry it, and software reads it as ``FF_INFO`` bit 22 and ``FIFO_POP`` bit 1
 Repair chain
 ------------
 
-Each collar holds its active repair register and a chain segment of ``REPAIR_SEG_W`` bits in
-the ``repair_t`` layout. ``chain.capture`` copies every active register into its segment.
-``chain.shift`` shifts every segment right by one bit, the collar taking its input bit at the
-top and passing bit 0 on. ``ol_repair`` drives the input of collar 0 and reads the output of the
-last collar, so a full rotation takes ``NUM_MEMS * REPAIR_SEG_W`` shifts, and the bits of collar
-``m`` leave ``ol_repair``'s input side during shifts ``(NUM_MEMS-1-m) * REPAIR_SEG_W`` to
-``(NUM_MEMS-m) * REPAIR_SEG_W - 1``, least significant bit first. ``chain_update[m]`` loads
-collar ``m``'s active register from its segment in one cycle and sets its repair-loaded flag.
-Other collars never change.
+Each collar holds its active repair register and a chain segment of ``REPAIR_SEG_W`` (33) bits in
+the ``repair_t`` layout, and one chain input flop ``chain_in_q`` in front of the segment. A
+capture copies every active register into its segment. A shift moves ``chain_in_q`` into the top
+of the segment, shifts the segment right by one bit and loads ``chain_in_q`` from the previous
+collar's segment bit 0 (collar 0 from ``ol_repair``'s ``chain_out_q``). ``ol_repair`` reads bit 0
+of the last collar and drives ``chain_out_q``, which shifts with the collars. Every hop of the
+loop is therefore a wire from one flop to the next.
+
+``ol_repair`` registers its capture, shift and update outputs, and each collar receives them
+through ``CHAIN_STAGES`` (2) chain stages of its own, whatever its ``R``. The chain is a serial
+shift register, so every collar must shift in the same cycles. Delaying the strobes by each
+collar's request stages would skew the shifts between neighbours, while one common depth keeps
+them in step, as a scan enable tree does. Two stages cover the farthest collar, which sits two
+request stages away. A strobe issued in sequencer state cycle ``u`` acts in every collar in cycle
+``u+3`` (collar time).
+
+The loop now holds ``NUM_MEMS * (REPAIR_SEG_W + 1) + 1`` flops, so a rotation takes that many
+shifts: 545 in the sixteen-memory build and 35 in the one-memory build. ``ol_repair`` runs its
+data side in collar time. The sequencer's state, op, slot, bit and whether the update was issued
+pass a three-cycle delay line, and the chain bit multiplexer, ``chain_out_q``, every image write
+and ``a_image_tracks_chain`` use the delayed copy. At collar-time shift ``k`` the data side reads
+loop position ``k`` and writes the bit that will end at that position:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shift ``k``
+     - Loop position
+     - Data side
+   * - ``34*(NUM_MEMS-1-s) + j``, ``j`` < 33
+     - bit ``j`` of collar ``s``'s segment
+     - image bit and new bit as before, least significant bit first
+   * - ``34*(NUM_MEMS-1-s) + 33``
+     - ``chain_in_q`` of collar ``s``
+     - pad, feeds 0, no image write
+   * - ``34*NUM_MEMS``
+     - ``ol_repair``'s ``chain_out_q``
+     - pad, feeds 0, no image write
+
+So the sequencer's bit counter runs from 0 to 33 per slot, and one last shift follows slot 0.
+``update[m]`` loads collar ``m``'s active register from its segment and sets its repair-loaded
+flag at the end of collar-time cycle ``u+3``, so the register drives the macro from ``u+4``. Other
+collars never change.
+
+After ``ST_UPDATE`` the sequencer waits in ``ST_SETTLE`` for ``CHAIN_STAGES + MAX_STAGES + 2``
+(``REPAIR_SETTLE``, 6) cycles and
+then goes to ``ST_FINISH``, so ``ST_FINISH`` comes seven cycles after ``ST_UPDATE``. By then the
+collar has applied the update (``u+4``), the delayed image write is done (``u+3``), and the status
+view shows the new repair-loaded flag (``u+6+S``, at most ``u+8``, which is the first cycle the
+scheduler acts on ``boot_done``). Without the wait the scheduler would see a boot target still
+unloaded and start a second boot load, and a walk could send the close of a repair window before
+the new entry reaches the collar.
+
+A collar reset during an operation is seen through the view's repair-loaded flag, which falls one
+cycle after ``mem_iso`` rises, and the sequencer latches the cancel in the next cycle. An update
+strobe that has already left the sequencer is then either in ``ol_repair``'s chain register or a
+chain stage, which clear on ``mem_iso``, or it has reached the collar before its reset, which
+clears it. The isolation is high for at least three cycles, enough for both, even after the
+shortest reset pulse. The returning bit of a collar in reset reads zero, which the cancelled
+operation ignores.
 
 ``image_o`` shows a collar's image only while its repair-loaded flag is set, because a collar
 reset clears the register without a chain operation.
@@ -393,3 +583,384 @@ window on its own.
    * - ``soft_repaired_o``, ``soft_exhausted_o``, ``repair_event_o``
      - out
      - ``MEM_STATUS`` bits 14 and 15 per memory, and the repair interrupt event
+
+Registered collar interface: cases and checks
+---------------------------------------------
+
+The cases below follow the plan cycle by cycle for a memory with two stages each way (memory 0)
+and one with none (memory 13 of the default build). Cycle numbers are relative to the first event
+of each table.
+
+Claim and first op
+~~~~~~~~~~~~~~~~~~
+
+``ST_FORM`` forms a batch with the memory alone in cycle ``f``. No functional read is accepted in
+the cycle of the claim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``R = S = 2``
+     - ``R = S = 0``
+   * - claim and bypass on their sending flops, scheduler in ``ST_CLAIM``
+     - ``f+1``
+     - ``f+1``
+   * - ``march_start`` pulse, ``MEM_STATUS`` shows claimed
+     - ``f+2``
+     - ``f+2``
+   * - claim at the collar input
+     - ``f+3``
+     - ``f+1``
+   * - claim in ``ctrl_q``
+     - ``f+4``
+     - ``f+2``
+   * - collar claimed and owning the macro, functional transfers refused from here
+     - ``f+5``
+     - ``f+3``
+   * - first op on ``op_o`` (fetch in ``f+3``, issue decided in ``f+4``)
+     - ``f+5``
+     - ``f+5``
+   * - first op at the collar input
+     - ``f+7``
+     - ``f+5``
+   * - first op at the queue head and on the macro
+     - ``f+8``
+     - ``f+6``
+   * - status view shows ``owned``
+     - ``f+9``
+     - ``f+5``
+   * - ``MEM_STATUS`` shows offline
+     - ``f+10``
+     - ``f+6``
+
+A functional read accepted in the cycle the claim sits in ``ctrl_q`` delays ownership, the
+offline state and nothing else by one cycle. The first op still finds the macro owned. Today the
+claim reaches the collar in ``f+1``, the scheduler sees ``owned`` in ``f+2`` and starts the engine
+in ``f+3``, so the first op reaches memory 0's macro in ``f+9``.
+
+Finish and last op
+~~~~~~~~~~~~~~~~~~
+
+The last op leaves on ``op_o`` in cycle ``L``. It reaches the macro in ``L+R+1`` and its credit
+reaches the engine's counter in ``L+R+S+2``. Only then can the engine report done, and the
+scheduler reaches ``ST_VERDICT`` in some later cycle ``v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``R = S = 2``
+     - ``R = S = 0``
+   * - finish on its sending flop, bypass cleared on its own
+     - ``v+1``
+     - ``v+1``
+   * - ``MEM_STATUS`` shows dirty
+     - ``v+2``
+     - ``v+2``
+   * - finish and cleared bypass in ``ctrl_q``, repair outputs back
+     - ``v+4``
+     - ``v+2``
+   * - collar dirty, functional writes reach the macro from here
+     - ``v+5``
+     - ``v+3``
+   * - status view shows dirty, settle count over
+     - ``v+9``
+     - ``v+5``
+
+Between ``MEM_STATUS`` showing dirty and the collar being dirty, the collar is still claimed and
+refuses writes as well as reads.
+
+Resync after rst_ni alone
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ctrl_iso`` rises in cycle 0, with memory 0's queue holding op Q1, op A at the collar input, op B
+in the first request stage and op C on ``op_o``. A window is open on the collar. The reset input
+is a short pulse, so the controller is released in cycle 2, the shortest case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``R = S = 2``
+   * - 0
+     - A is not enqueued (``ctrl_iso``). Q1 may still issue. Its credit enters the first return
+       stage at the end of the cycle and is lost to the controller reset that follows.
+   * - 1
+     - ``ctrl_reset_q`` is set. The collar issues nothing, drops its beats, clears its queue at
+       the end of the cycle and starts its own window restore. The controller is in reset, so B,
+       C and the return stages are cleared.
+   * - 2
+     - controller released, ``resync_q`` high in 2 to 9, ``ctrl_iso`` still high
+   * - 3
+     - ``ctrl_iso`` low
+   * - 4 to 11
+     - resync at the collar input, in ``ctrl_q`` from 5 to 12. ``ctrl_reset_q`` fell in 4, so the
+       collar's flush has a one-cycle gap in 4 with an empty queue and nothing arriving.
+   * - 9
+     - the restore of eight words without functional traffic ends (writes in 1 to 8), so
+       ``test_idle`` is high in the collar from 9
+   * - 10
+     - resync count at zero, but the view still shows ``test_idle`` low. An op decided here at
+       the earliest would be on ``op_o`` in 11 and reach the collar in 13, the first cycle
+       without the resync in ``ctrl_q``.
+   * - 13
+     - view shows ``test_idle``, ``ready_q`` set at the end of the cycle
+
+With ``R = S = 0`` the resync reaches ``ctrl_q`` from 4 to 10 (the resync of cycle 2 meets
+``ctrl_iso``), the flush has no gap, and the view shows ``test_idle`` in 11.
+
+Window command against the delayed window_open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller never reads ``window_open``. What matters is that no claim reaches a collar with a
+window open (``a_window_claim``, now on ``ctrl_q.claim``). The walk's close leaves the queue with
+its last restore write in cycle ``w``, so the window is closed from ``w+1``, and the close's
+credit reaches the engine's counter in ``w+S+1``. The walk ends only with every credit home, and
+the scheduler needs at least ``ST_IDLE``, ``ST_START`` and ``ST_FORM`` before it sends a claim, so
+the claim leaves no earlier than ``w+S+4`` and sits in ``ctrl_q`` no earlier than ``w+R+S+5``.
+That is ``w+9`` with two stages each way and ``w+5`` with none. The close and the claim also
+share the request stages, so the order holds even without the credit wait.
+
+A status the scheduler does wait for is ``test_idle`` after a reset, as in the resync case above,
+where the view keeps ``ready_q`` low until ``S+2`` cycles after the collar's restore ends.
+
+Chain operation for a soft repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ol_repair`` takes a ``ROW_TAKEN`` request for memory 0 in ``ST_IDLE`` in cycle ``i``. The chain
+timing does not depend on ``R`` or ``S``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Sixteen memories
+     - One memory
+   * - ``ST_CAPTURE``
+     - ``i+1``
+     - ``i+1``
+   * - ``ST_SHIFT``
+     - ``i+2`` to ``i+546``
+     - ``i+2`` to ``i+36``
+   * - ``ST_UPDATE``
+     - ``i+547``
+     - ``i+37``
+   * - ``ST_SETTLE``
+     - ``i+548`` to ``i+553``
+     - ``i+38`` to ``i+43``
+   * - ``ST_FINISH``, ``row_done_o``
+     - ``i+554``
+     - ``i+44``
+   * - capture in every collar
+     - ``i+4``
+     - ``i+4``
+   * - shifts in every collar
+     - ``i+5`` to ``i+549``
+     - ``i+5`` to ``i+39``
+   * - memory 0's bits 0 to 32 at the data side
+     - shifts 510 to 542 (``i+515`` to ``i+547``)
+     - shifts 0 to 32 (``i+5`` to ``i+37``)
+   * - update at the collar, new register on the macro from
+     - ``i+550``, ``i+551``
+     - ``i+40``, ``i+41``
+
+Memory 13's bits pass in shifts 68 to 100 of the sixteen-memory build. The walk sends the close
+after ``row_done_o``, so it reaches any collar after ``i+555+R``, behind the new register. Each
+chain operation takes 23 cycles more than before in the sixteen-memory build (545 shifts instead
+of 528, and six settle cycles) and eight more in the one-memory build.
+
+Core resets in mid-operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In each case the isolation of the reset side rises in cycle 0 and its reset asserts in cycle 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - What happens
+   * - ``rst_ni`` while a claim is in flight
+     - With two request stages, a claim sent in cycle -2 meets ``ctrl_iso`` at the collar input in
+       cycle 0 and is dropped, and so is every op behind it, so the memory keeps its mode and its
+       data. A claim sent in cycle -3 is in ``ctrl_q`` in 0 and the collar is claimed from 1. No
+       op has reached it, but it is claimed when the resynchronization ends and gets a finish, so
+       it becomes dirty. Without stages the limit is a claim sent in cycle -1 (taken) or 0
+       (dropped).
+   * - ``rst_ni`` during a batch
+     - ``ctrl_q`` reads zero from cycle 1, so the bypass ends and the repair outputs return in 1.
+       The queue is flushed from 1. The collar stays claimed, the scheduler finishes it after the
+       resynchronization, and it becomes dirty.
+   * - ``mem_rst_ni`` during a batch
+     - The request, chain and status stages clear at the end of cycle 0, and the view reads zero
+       from 1. The scheduler sees the collar reset from 1, gives the batch the aborted verdict and
+       sends no finish. After the release in ``r``, the resync reaches ``ctrl_q`` from ``r+2+R``
+       and the view is valid from ``r+2+S``. A boot load follows.
+   * - ``rst_ni`` during a rotation
+     - Strobes meet ``ctrl_iso`` at the collars from cycle 0, and ``ol_repair``, its chain
+       register and the chain stages are reset in 1. The segments keep a partly rotated content,
+       which no update ever loads. An update that reached a collar before cycle 0 changed its
+       register whole. After the release a scan refills the image.
+   * - ``mem_rst_ni`` during a rotation
+     - The view's repair-loaded flags fall in cycle 1 and the cancel is latched in 2. An update
+       issued in ``ST_UPDATE`` up to cycle 1 is cleared in the chain register or a chain stage,
+       which clear while ``mem_iso`` is high (at least cycles 0 to 2), or it reached the collar
+       before its reset. The collar comes out of reset with no repair and gets a boot load.
+
+Offline March C- budget
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The target is the specification's 41,024 cycles for memory 0 (4,096 words, ``R = S = 2``), from
+the ``CMD`` access cycle to the first cycle of ``irq_done_o``. ``make test`` (``offline_cm_time``)
+measured 40,983 cycles before this change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Before
+     - Planned
+   * - ``CMD`` access to the claim on its sending flop
+     - unchanged
+     - unchanged
+   * - claim sent to ``march_start``
+     - 2
+     - 1
+   * - ``march_start`` to the first op, and 40,960 ops at one per cycle (credit round trip at most
+       7 of 8 credits)
+     - unchanged
+     - unchanged
+   * - last op to ``irq_done_o`` (drain, compares, verdict, finish, done event)
+     - unchanged
+     - unchanged
+   * - total
+     - 40,983
+     - 40,982
+
+The new flops add no cycle to this path. The op and return paths keep their latency, and the
+finish and the done event do not wait for the collar. The collar's control and status registers
+and the view do add ``R+S+3`` (7) cycles to the moment the scheduler sees ownership, which would
+have made 40,990 cycles had ``ST_CLAIM`` kept waiting for it. Starting the engine in the first
+cycle of ``ST_CLAIM`` takes that wait and one more cycle back. The figure is a count, not a
+measurement, and ``offline_cm_time`` measures it once the RTL is changed. The mixed batch target
+moves by the same cycle. Every other target is measured again as well: the in-field March C-
+(unchanged window steps, 23 cycles more per spare taken), the 2,048-cycle bound from the later
+release to ``func_ready_o`` (about 1,100 cycles by count in the worst case with the longer
+rotation), the
+6-cycle bound for ``pready_o`` and the four-cycle functional wait, which this change does not
+touch.
+
+Review cases
+~~~~~~~~~~~~
+
+Every case of the design review keeps its test. The cases the registered interface touches still
+hold for these reasons:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Case
+     - Why it still holds
+   * - DR-01
+     - The controller still clears credits, expectations and reservations during its resync and
+       waits for every collar idle. The collar's flush comes ``R+1`` cycles later, and no op or
+       return crosses it (see Resynchronization).
+   * - DR-02
+     - Soft allocation still captures the collar's own register. Only the rotation is longer.
+   * - DR-03
+     - Boot is still a level on the repair-loaded flags. ``ST_SETTLE`` makes the view show a
+       finished load before the scheduler looks again, so no second load starts.
+   * - DR-04
+     - A memory just released counts as in service for ``ol_repair`` at once, through the settle
+       count, and its repair window's ops follow the release through the same stages.
+   * - DR-07
+     - The macro's inputs depend on collar flops and the functional port only, which removes
+       more paths than before and adds no loop.
+   * - DR-09
+     - The boundary still waits for every credit, and a finish for a dropped member travels
+       behind any op.
+   * - DR-11, DR-13
+     - The collar's ownership rule is unchanged. Ops sent before ownership wait in the queue.
+   * - R2-1
+     - The bypass leaves with the claim and clears with the finish, and the collar applies it
+       only while it owns the macro.
+   * - R2-2
+     - The claim still lives in the collar. A claim dropped by the reset has no op behind it
+       that reached the collar, and a claim that arrived turns dirty after the resync.
+   * - R2-3
+     - Isolation gates the receiving flops, and the sending side's reset asserts one cycle after
+       the isolation, so no collar flop takes a partly reset strobe.
+   * - R2-4
+     - The steal rule is unchanged. After a controller reset the restore starts in cycle 1
+       instead of 0, and the restore bound counts from there.
+   * - R3-1
+     - ``RELEASE`` is still refused for the memory of a busy software repair, and a release sent
+       reaches the collar before any repair window that follows it.
+   * - R3-7
+     - The walk's ``in_service_i`` uses the mode last sent while its settle count runs, so a
+       released memory is walked and a claimed one is passed over, as ``MEM_STATUS`` shows them.
+   * - R3-10
+     - An update strobe either reaches the repair register before ``ctrl_iso`` or is dropped.
+   * - R3-11
+     - The flag still falls one cycle after ``mem_iso``, together with the collar's reset, and
+       ``a_image_tracks_chain`` compares only while it is set.
+
+DR-05, DR-06, DR-08, DR-10, DR-12, DR-14, R2-5, R2-6, R3-2 to R3-6, R3-8, R3-9 and R3-12 do not
+depend on the controller-to-collar timing.
+
+RTL, models and proofs to change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Change
+   * - ``ol_pkg``
+     - ``CHAIN_STAGES``, ``MAX_STAGES``, ``REPAIR_SETTLE`` and the request payload type (op and
+       ``collar_ctrl_t``)
+   * - ``ol_mbist``
+     - widened request stages cleared by ``mem_iso``, status stages, chain stages, raw
+       ``ctrl_iso`` to the collars, the combinational isolation gates removed, the mode and
+       repair-loaded users fed from the scheduler's view
+   * - ``ol_collar``
+     - ``ctrl_q``, ``ctrl_reset_q``, ``stat_q``, ``chain_in_q``, flush from flops, isolation at
+       the receiving flops, assertions on ``ctrl_q`` and on ops during a flush
+   * - ``ol_collar_window``
+     - no logic change, its flush input now comes from flops
+   * - ``ol_sched_collars``
+     - ``resync_q``, the status view register with its ``mem_iso`` gate, the sent mode and the
+       settle counts, and assertions that account for controls in flight
+   * - ``ol_sched``
+     - one-cycle ``ST_CLAIM`` that starts the engine or finishes on an abort, ``a_start_owned``
+       replaced by the collar's ``a_test_owned``
+   * - ``ol_repair``
+     - registered chain outputs cleared by ``mem_iso``, ``chain_out_q``, the three-cycle data
+       side, pad bits, the new rotation length and ``ST_SETTLE``
+   * - ``ol_online``, ``ol_march``, ``ol_resp``, ``ol_rst_ctrl``, ``ol_stage``
+     - no change
+
+The window pipeline model (``ol_collar_pipe.m``) changes in its step "rst_ni asserts": the
+collar flushes its queue and starts its restore in the next cycle, and in the cycle between it may
+issue its head op, whose beat and credit are lost. The message-level window model
+(``ol_window_msg.m``) splits the same step into the controller's reset, which drops the stages and
+the returns, and a new rule "collar sees the controller reset", which flushes the queue and starts
+the restore. The collar may issue queued ops between the two, and their returns are dropped.
+"controller resynchronizes" waits for the second rule. The repair update rules stay, since an
+update still lands whole or not at all and the walk still waits for it.
+
+The collar proofs (``ol_collar``, ``ol_collar_order`` and ``ol_collar_progress`` with their cover
+jobs) are rerun on the new timing, with harnesses that drive the controls through ``ctrl_q`` and
+the reset through ``ctrl_reset_q``. Their restore bounds count from the registered flush. The
+``ol_stage`` jobs are rerun for the wider payload, and the engine, comparator, diagnosis, BIRA and
+reset jobs stay as they are.
+
+The chain bench and the C reference model take the rotation length, the pad bits and the
+collar-time offset. The top-level tests that check the timing of ``MEM_STATUS``, ``REFUSED``,
+the first refused transfer after a claim and ``STATUS`` after a software repair take the new
+values from the interface specification. New tests cover a claim in flight at ``rst_ni``, a
+``RELEASE`` followed at once by ``SW_REPAIR`` target 3, and the absence of a second boot load.
+Mutant rows that name moved lines of the changed files get their new line numbers.

@@ -242,16 +242,31 @@ Unrefused writes get no response.
 In service with no window the collar is a multiplexer: a transfer reaches the macro in the
 cycle it is accepted and read data returns from the macro in the next cycle.
 
-A memory is claimed when it joins an offline batch. From the cycle after the claim every
-functional request is refused. The test side owns the macro one cycle after the last accepted
-functional read before the claim has returned its data, so a claim never waits on traffic. When
-the batch ends the memory becomes dirty, because the test has overwritten it. Dirty memories
-accept functional writes and refuse reads until software writes ``RELEASE``, which returns them
-to service. A memory claimed when the controller reset asserts becomes dirty once the controller
-is out of reset. Every refused request sets the memory's bit in ``REFUSED``.
+A memory is claimed when it joins an offline batch. The claim takes effect at the collar
+``R + 1`` cycles after ``MEM_STATUS`` first shows the memory claimed, where ``R`` is the memory's
+request stages (``GEOM[m].req_stages``), and every functional transfer from that cycle on is
+refused, with ``func_err_o`` one cycle later. Transfers before it are served as in service. The
+test side owns the macro from the cycle the claim takes effect, or one cycle later if a functional
+read was accepted in the cycle before, so a claim never waits on traffic. When the batch ends the
+memory becomes dirty, because the test has overwritten it. The collar moves to dirty ``R + 1``
+cycles after ``MEM_STATUS`` first shows dirty, and until then it still refuses writes. Dirty
+memories accept functional writes and refuse reads until software writes ``RELEASE``, which
+returns them to service from the ``R + 4``-th cycle after the APB access cycle of the write. A
+memory claimed when the controller reset asserts becomes dirty once the controller is out of
+reset. Every refused request sets the memory's bit in ``REFUSED``, ``S + 3`` cycles after the
+cycle in which ``func_err_o`` is high, where ``S`` is the memory's return stages
+(``GEOM[m].rsp_stages``).
 
-``MEM_STATUS`` shows each memory's state, one cycle after the change that sets it. Where more
-than one row applies, the first one in the table is shown.
+For example, memory 0 of the default build (``R = S = 2``) shows claimed in cycle ``t``, refuses
+the transfers of cycle ``t+3`` onwards, and shows offline from cycle ``t+8``.
+
+``MEM_STATUS`` shows each memory's state. A state that the controller sets (claimed when the
+batch is formed, dirty when it ends, service after ``RELEASE``, window) is shown one cycle after
+the change. A state that the collar reports is shown ``S + 3`` cycles after the collar changes:
+offline from ``R + S + 4`` cycles after claimed is first shown (one more after a functional read
+in the cycle before the claim took effect), and service after a repair reload ``S + 3`` cycles
+after ``func_ready_o`` rises. Where more than one row applies, the first one in the table is
+shown.
 
 .. list-table::
    :header-rows: 1
@@ -651,6 +666,10 @@ few hundred cycles can show part of a record. The capture ends before any run or
 starts. When a boot run is due at that point, its own rotation refreshes the
 image. From then on the two registers always show what the collar holds. A memory whose repair
 is not loaded (from ``mem_rst_ni`` until its boot load) holds no repair and reads zero in both.
+
+A software repair of a claimed or dirty memory changes the macro's repair outputs four cycles
+before ``STATUS[13:12]`` shows done. A boot load changes them in the cycle ``func_ready_o``
+rises.
 
 The fuse box interface is a request held high with a stable word address until a one-cycle
 acknowledge carries the data. The request then drops for at least one cycle.
