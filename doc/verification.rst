@@ -1343,7 +1343,9 @@ Rows 9, 12 and 34 then left the table, because their lines are gone: the schedul
 in-field walk's registers were packed into structs when ``ol_sched`` was split, so each of them
 is now one assignment of a whole struct. Row 11's line is the same assignment under the packed
 name (``run_d.hold``), so its text follows the new name, and row 8's line moved with the BIRA
-bookkeeping to ``ol_sched_results.sv``. The table keeps 33 rows.
+bookkeeping to ``ol_sched_results.sv``. Row 38 left later, because the geometry lookups of
+``ol_repair`` and ``ol_online`` now go through the package function ``ol_geom``, which indexes
+the geometry array instead of looping over the memories. The table keeps 32 rows.
 
 The two results of the row 36 loop are the same with the loop starting at 1. A pair of entries
 that share a row is still found, because entry 0 is still compared with every other entry while
@@ -1447,6 +1449,15 @@ sequence, before the monitor was taught both. The scoreboard caught a read that 
 claim, first in soak seed 6 and then in ``bira_claim_reads``, before the collar was fixed. The ownership rule
 has not fired.
 
+Illegal builds
+~~~~~~~~~~~~~~
+
+``ol_mbist`` checks ``NUM_MEMS`` at elaboration and each collar checks its own geometry, so an
+illegal build stops with an error that names the parameter. ``make lint`` elaborates the top with
+``NUM_MEMS = 17`` in slang and passes only if slang refuses it with the top's own message. The
+geometry checks were tried by hand in slang on collars with a bad geometry of each kind, and no
+make target runs them.
+
 Four instances on one JTAG chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1536,7 +1547,7 @@ fixed.
      - 16
      - Nine memories of 256 to 1,024 words with 0 to 2 stages each way in one batch, within 10
        times the largest size plus 64 cycles.
-     - passing
+     - passing (10,265 of 10,304 cycles)
    * - ``budget_skip``
      - 16
      - Random weights and budget: a memory over the budget is skipped and sees no test
@@ -1698,7 +1709,7 @@ fixed.
      - 1, 16
      - March C- on memory 0 alone within 41,024 cycles from the ``CMD`` access cycle to the
        first cycle of ``irq_done_o``. The run prints ``MEASURED offline_cm_cycles=N``.
-     - passing (40,983 cycles)
+     - passing (40,984 cycles)
    * - ``infield_cm_time``
      - 1, 16
      - In-field March C- over memory 0 alone in the in-field group under 50% random load, within
