@@ -42,6 +42,13 @@ first flop on the receiving side instead:
   engine's credit counter and ``ol_resp``'s beat register when ``S`` is 0) takes ``ret_o`` gated
   by ``mem_iso`` as today. The status path gates its first flop (the first status stage, or the
   scheduler's status view register when ``S`` is 0) the same way.
+- The scheduler's status view clears its ``mode``, ``owned``, ``test_idle``, ``window_open`` and
+  ``repair_loaded`` fields while ``mem_iso`` is high, so for every ``S`` these flags read zero
+  from the cycle after ``mem_iso`` rises, together with the collar's own reset. ``refused`` is
+  never cleared on ``mem_iso``, neither in the status stages nor in the view. A refused pulse
+  already in the stages is a real event and ``REFUSED`` lives in the controller, so it still
+  sets its bit. The status stages themselves need no clear, because their input reads zero for
+  the whole isolation, which lasts longer than two stages.
 - The request stages, the chain stages and ``ol_repair``'s chain register clear while
   ``mem_iso`` is high, so no op, control or chain strobe that was in flight when a collar reset
   started reaches the collar after its release.
@@ -184,19 +191,49 @@ repair outputs return with the move to dirty.
 
 The scheduler sees the collars through its status view. A mode it has just sent is not visible
 there for ``R+S+4`` cycles, so ``ol_sched_collars`` keeps, per memory, the mode implied by the last
-control it sent and a settle count loaded with ``R+S+4`` when it sends one. While the count runs,
-that mode replaces the view's mode for every user: the scheduler's own checks, ``release_d``,
-``MEM_STATUS``, the walk's ``in_service_i`` and ``ol_repair``'s ``mem_offline_i``. After a
-controller reset no count runs and the view is used, which is valid ``S+2`` cycles after the
-release and therefore well before the end of the resynchronization.
+control it sent and a settle count. Both change in the cycle the control is on its sending flop
+(``pulse_q.claim``, ``pulse_q.finish`` or ``release_q``), never from the ``_d`` side: in that cycle
+the sent mode is taken from the control itself, and from the next cycle on from the register, while
+the count runs down from ``R+S+3``. The sent mode thus stands in for ``R+S+4`` cycles, up to the
+first cycle in which the view shows the collar's own change. While it stands in, it replaces the
+view's mode for every user: the scheduler's own checks, ``release_d``, ``MEM_STATUS``, the walk's
+``in_service_i`` and ``ol_repair``'s ``mem_offline_i``. The view's ``owned`` reads as 0 for the same
+cycles, because during them it still belongs to the previous claim. Without that, a memory claimed
+again right after its last batch would show offline while its collar is still dirty and serving
+functional writes, and claimed would never be shown before offline.
+
+``release_d`` uses the mode as it stands in the cycle before the release leaves, so a release can
+leave at the earliest one cycle after the finish that made the memory dirty. Both then reach
+``ctrl_q`` in consecutive cycles, and the collar takes each. Had the release left with the finish,
+the collar would take the finish alone and the release would be lost. With the walk, a release on
+its sending flop in cycle ``t`` makes ``in_service_i`` high in ``t``, so ``OP_WIN_OPEN`` is enqueued
+no earlier than ``t+2+R``, the first cycle the collar is in service.
+
+``RELEASE`` is decided in the APB access cycle ``a`` from the write itself and the current mode, so
+``release_q`` is the sending flop in ``a+1`` and the collar is in service from ``a+R+3``. A
+``RELEASE`` completed in the last cycle before ``rst_ni`` falls, where ``ctrl_iso`` rises four cycles
+after the access cycle, then sits in ``ctrl_q`` of a two-stage collar in the cycle ``ctrl_iso``
+rises, which is the latest a control is still taken. It is never lost.
+
+A collar reset ends every settle count. While ``mem_iso`` is high no count runs and the view, whose
+flags read zero, is used, so a collar reset to service is not shown as claimed or dirty from a
+control that the cleared request stages dropped, and ``release_d`` sends no release to it.
+
+After a controller reset no count runs, and the view holds its reset value until the status of
+every collar has come through, ``S+1`` cycles after the controller's release. A view-valid flag
+(``view_valid``) rises ``MAX_STAGES + 2`` (4) cycles after the release, for every memory. Until
+it does, ``mem_state_q`` holds its reset value, ``need_boot`` and with it the boot-pending bit of
+``STATUS`` are masked, and ``ol_repair`` latches a software request (showing busy) and decides it
+only once the view is valid. The resynchronization is eight cycles long, so no run, boot load or
+walk is affected.
 
 ``stat_q`` is a register in the collar. It holds ``mode``, ``owned``, ``test_idle``,
 ``window_open``, ``repair_loaded`` and ``refused``, each one cycle after the collar's own value,
 and its reset value is that of a collar just out of reset (service, not owned, idle, no window,
 repair not loaded, nothing refused). ``refused`` is high for every functional request answered
 with an error, one cycle after ``func_err_o``. ``test_idle`` is high when the queue is empty, no
-return beat is pending and no window restore is outstanding. The status stages clear on
-``mem_iso`` only, so a resync does not blank the status.
+return beat is pending and no window restore is outstanding. Neither the status stages nor the
+view clear on a resync, so a resync does not blank the status.
 
 Resynchronization
 -----------------
@@ -812,10 +849,19 @@ In each case the isolation of the reset side rises in cycle 0 and its reset asse
        The queue is flushed from 1. The collar stays claimed, the scheduler finishes it after the
        resynchronization, and it becomes dirty.
    * - ``mem_rst_ni`` during a batch
-     - The request, chain and status stages clear at the end of cycle 0, and the view reads zero
-       from 1. The scheduler sees the collar reset from 1, gives the batch the aborted verdict and
-       sends no finish. After the release in ``r``, the resync reaches ``ctrl_q`` from ``r+2+R``
-       and the view is valid from ``r+2+S``. A boot load follows.
+     - The request and chain stages clear at the end of cycle 0, and the view's flags read zero
+       from 1 whatever ``S`` is. A refused pulse still in the status stages reaches ``REFUSED``.
+       The scheduler sees the collar reset from 1, gives the batch the aborted verdict and sends
+       no finish, and every settle count ends. After the release in ``r``, the resync reaches
+       ``ctrl_q`` from ``r+2+R`` and the view is valid from ``r+2+S``. A boot load follows.
+   * - ``rst_ni`` after a ``RELEASE``
+     - A ``RELEASE`` executed in cycle -4, the last access before ``rst_ni`` falls, is on its
+       sending flop in -3 and reaches ``ctrl_q`` of a two-stage collar in 0, where it is taken.
+       The memory is in service after the reset.
+   * - ``SW_REPAIR`` as the first access after ``rst_ni``
+     - The request reaches ``ol_repair`` in ``r+2`` at the earliest, while the view still holds
+       its reset value. It is latched, shows busy and is decided in ``r+4`` from the valid view,
+       so a dirty memory with its repair loaded takes it.
    * - ``rst_ni`` during a rotation
      - Strobes meet ``ctrl_iso`` at the collars from cycle 0, and ``ol_repair``, its chain
        register and the chain stages are reset in 1. The segments keep a partly rotated content,
@@ -832,7 +878,7 @@ Offline March C- budget
 
 The target is the specification's 41,024 cycles for memory 0 (4,096 words, ``R = S = 2``), from
 the ``CMD`` access cycle to the first cycle of ``irq_done_o``. ``make test`` (``offline_cm_time``)
-measured 40,983 cycles before this change.
+measured 40,984 cycles before this change, with the two-stage power-budget fit.
 
 .. list-table::
    :header-rows: 1
@@ -854,21 +900,52 @@ measured 40,983 cycles before this change.
      - unchanged
      - unchanged
    * - total
+     - 40,984
      - 40,983
-     - 40,982
 
 The new flops add no cycle to this path. The op and return paths keep their latency, and the
 finish and the done event do not wait for the collar. The collar's control and status registers
 and the view do add ``R+S+3`` (7) cycles to the moment the scheduler sees ownership, which would
-have made 40,990 cycles had ``ST_CLAIM`` kept waiting for it. Starting the engine in the first
+have made 40,991 cycles had ``ST_CLAIM`` kept waiting for it. Starting the engine in the first
 cycle of ``ST_CLAIM`` takes that wait and one more cycle back. The figure is a count, not a
 measurement, and ``offline_cm_time`` measures it once the RTL is changed. The mixed batch target
 moves by the same cycle. Every other target is measured again as well: the in-field March C-
 (unchanged window steps, 23 cycles more per spare taken), the 2,048-cycle bound from the later
-release to ``func_ready_o`` (about 1,100 cycles by count in the worst case with the longer
-rotation), the
-6-cycle bound for ``pready_o`` and the four-cycle functional wait, which this change does not
-touch.
+release to ``func_ready_o``, the 6-cycle bound for ``pready_o`` and the four-cycle functional
+wait, which this change does not touch.
+
+The worst case of the 2,048-cycle bound has a chain operation in progress when ``mem_rst_ni``
+arrives. The collar reset cancels its update but does not stop its rotation, and the boot load
+waits for it. Take sixteen memories, a fuse box that acknowledges after 16 cycles, and a
+``ROW_TAKEN`` operation whose ``ST_CAPTURE`` is in cycle 0, the cycle ``mem_iso`` rises, with the
+shortest collar reset released in 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 1 to 545
+     - ``ST_SHIFT`` of the cancelled operation
+   * - 546 to 553
+     - ``ST_UPDATE`` (cancelled), ``ST_SETTLE`` and ``ST_FINISH``
+   * - 555
+     - boot load starts (``ST_FUSE_REQ``), the scheduler having been in ``ST_BOOT`` since about 13
+   * - 555 to about 1,098
+     - 32 fuse reads of at most 17 cycles each
+   * - 1,099 to 1,645
+     - capture, 545 shifts and ``ST_UPDATE``
+   * - 1,649
+     - ``func_ready_o`` high
+
+That is about 1,646 cycles after the release, which leaves about 400 cycles of the bound. A boot
+load alone, without the cancelled operation ahead of it, takes about 1,100 cycles.
+
+Two paths still leave the collar through logic. The credit is the queue's dequeue, and the read
+data of a test read comes straight from the macro output, as in the functional port. Both go
+through the collar's flush gate into the first return stage. Registering them would add a cycle
+to every credit round trip and every read, so they stay as they are. Every other signal from a
+collar to the controller leaves ``stat_q``.
 
 Review cases
 ~~~~~~~~~~~~
@@ -951,14 +1028,20 @@ RTL, models and proofs to change
    * - ``ol_collar_window``
      - no logic change, its flush input now comes from flops
    * - ``ol_sched_collars``
-     - ``resync_q``, the status view register with its ``mem_iso`` gate, the sent mode and the
-       settle counts, and assertions that account for controls in flight
+     - ``resync_q``, the status view register with its ``mem_iso`` clear (``refused`` kept), the
+       view-valid flag, the sent mode and the settle counts cleared on ``mem_iso``, ``owned`` read
+       as 0 while a count runs, ``release_d`` from the access cycle, and assertions that account
+       for controls in flight
+   * - ``ol_apb``
+     - ``release_o`` taken from the executing ``RELEASE`` write in its access cycle, without the
+       register
    * - ``ol_sched``
      - one-cycle ``ST_CLAIM`` that starts the engine or finishes on an abort, ``a_start_owned``
        replaced by the collar's ``a_test_owned``
    * - ``ol_repair``
      - registered chain outputs cleared by ``mem_iso``, ``chain_out_q``, the three-cycle data
-       side, pad bits, the new rotation length and ``ST_SETTLE``
+       side, pad bits, the new rotation length and ``ST_SETTLE``, and a software request held
+       until the view is valid
    * - ``ol_online``, ``ol_march``, ``ol_resp``, ``ol_rst_ctrl``, ``ol_stage``
      - no change
 
@@ -982,4 +1065,9 @@ collar-time offset. The top-level tests that check the timing of ``MEM_STATUS``,
 the first refused transfer after a claim and ``STATUS`` after a software repair take the new
 values from the interface specification. New tests cover a claim in flight at ``rst_ni``, a
 ``RELEASE`` followed at once by ``SW_REPAIR`` target 3, and the absence of a second boot load.
+The cases CI-1 to CI-6 of the design review record add a ``SW_REPAIR`` to a dirty memory as the
+first access after ``rst_ni``, ``MEM_STATUS`` over two batches in a row on one memory, a
+functional read refused just before ``mem_rst_ni``, a ``RELEASE`` in the last access before
+``rst_ni``, a ``RELEASE`` during a collar reset, and a row repair started just before
+``mem_rst_ni`` in the reload bound test.
 Mutant rows that name moved lines of the changed files get their new line numbers.

@@ -298,3 +298,85 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - ``infield_soft_repair_in_spare`` (repair interrupt of a fail in a spare row), and the
        done and refused codes in the software repair tests. The offline and repairing states and
        target 3 with enable clear are not checked.
+
+Registered collar interface
+---------------------------
+
+A fourth reading covered the plan for the registered controller-to-collar interface, in which
+every control, status bit and chain strobe between the controller and a collar passes through
+flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
+was before the change, and added the cases CI-1 to CI-6. ``R`` and ``S`` are the request and
+return stages of the memory, and memory 0 of the default build has two of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - CI-1
+     - Memory 0 is dirty with its repair loaded. ``SW_REPAIR`` (target 0, enable, row 0x10) is
+       the first access after a short ``rst_ni`` pulse. It reaches ``ol_repair`` two cycles after
+       the controller's release, while the status view still holds its reset value (service,
+       repair not loaded), so the request is refused. In the same cycles ``MEM_STATUS`` shows
+       repairing and the boot-pending bit of ``STATUS`` is set for every memory.
+     - medium
+     - A view-valid flag rises four cycles after the controller's release. Until then
+       ``ol_repair`` holds a software request as busy and decides it once the view is valid,
+       ``MEM_STATUS`` holds its reset value and the boot-pending bit is masked. The interface
+       specification gives the four cycles.
+     - not yet written: ``SW_REPAIR`` to a dirty memory as the first access after ``rst_ni``
+   * - CI-2
+     - A second production ``CMD`` for memory 0's group waits while a batch runs. The next batch
+       claims memory 0 four cycles after the finish, while the view still shows the old claim as
+       owned, so ``MEM_STATUS`` shows offline while the collar is dirty and executes functional
+       writes, and claimed is never shown.
+     - medium
+     - The view's ``owned`` reads as 0 while a settle count runs, so offline is shown only once
+       the view shows the new claim's ownership, ``R + S + 4`` cycles after claimed.
+     - not yet written: ``MEM_STATUS`` over two batches in a row on one memory
+   * - CI-3
+     - The plan cleared the status stages on ``mem_iso`` but left the view register loading
+       through it. Either the view's repair-loaded flag fell two cycles late, after the collars'
+       segments were reset, so ``a_image_tracks_chain`` fired during a row repair cut by
+       ``mem_rst_ni``, or a refused pulse already in the stages was lost and ``REFUSED`` missed a
+       refused read.
+     - medium
+     - The view clears its mode, owned, idle, window and repair-loaded flags on ``mem_iso``, so
+       they read zero from the cycle after it rises for every ``S``. ``refused`` is never cleared
+       on ``mem_iso``.
+     - ``infield_memrst_row_repair`` for the flag; not yet written: a functional read refused
+       just before ``mem_rst_ni``
+   * - CI-4
+     - A ``RELEASE`` of dirty memory 0 executes in the last access before ``rst_ni`` falls. It
+       reaches the collar input in the cycle the controller's isolation rises and is dropped, so
+       the memory stays dirty although the write completed without an error.
+     - medium
+     - ``RELEASE`` is decided in the access cycle, so its sending flop is one cycle earlier and
+       it reaches ``ctrl_q`` of a two-stage collar in the cycle the isolation rises, the last
+       cycle a control is still taken. The specification says that a completed ``RELEASE``
+       always takes effect.
+     - not yet written: ``RELEASE`` in the last access before ``rst_ni``
+   * - CI-5
+     - A finish leaves for memory 0 and ``mem_rst_ni`` resets the collar to service before the
+       settle count ends. ``MEM_STATUS`` shows dirty for seven cycles, and a ``RELEASE`` sends a
+       release to a collar in service. The plan also did not say in which cycle the sent mode
+       changes, and taking it from the ``_d`` side would enqueue a window command ahead of the
+       release or send a release together with a finish.
+     - low
+     - Every settle count ends on ``mem_iso``. The sent mode and the count change in the cycle
+       the control is on its sending flop, and ``release_d`` uses the mode of the cycle before the
+       release leaves.
+     - the collar's ``a_window_in_service`` in every walk test; not yet written: ``RELEASE``
+       during a collar reset
+   * - CI-6
+     - The plan gave about 1,100 cycles for the worst case of the 2,048-cycle reload bound. A
+       rotation in progress when ``mem_rst_ni`` arrives is cancelled but runs to its end before
+       the boot load, which makes about 1,646 cycles.
+     - low
+     - The design notes give the corrected count. The bound still holds with about 400 cycles
+       to spare.
+     - the reload bound test; not yet written: a row repair started just before ``mem_rst_ni``

@@ -255,22 +255,30 @@ read was accepted in the cycle before, so a claim never waits on traffic. When t
 memory becomes dirty, because the test has overwritten it. The collar moves to dirty ``R + 1``
 cycles after ``MEM_STATUS`` first shows dirty, and until then it still refuses writes. Dirty
 memories accept functional writes and refuse reads until software writes ``RELEASE``, which
-returns them to service from the ``R + 4``-th cycle after the APB access cycle of the write. A
-memory claimed when the controller reset asserts becomes dirty once the controller is out of
-reset. Every refused request sets the memory's bit in ``REFUSED``, ``S + 3`` cycles after the
-cycle in which ``func_err_o`` is high, where ``S`` is the memory's return stages
-(``GEOM[m].rsp_stages``).
+returns them to service from the ``R + 3``-th cycle after the APB access cycle of the write. A
+``RELEASE`` that completes before ``rst_ni`` falls always takes effect. A memory claimed when the
+controller reset asserts becomes dirty once the controller is out of reset. Every refused request
+sets the memory's bit in ``REFUSED``, ``S + 3`` cycles after the cycle in which ``func_err_o`` is
+high, where ``S`` is the memory's return stages (``GEOM[m].rsp_stages``). This holds also for a
+request refused just before ``mem_rst_ni`` falls.
 
 For example, memory 0 of the default build (``R = S = 2``) shows claimed in cycle ``t``, refuses
-the transfers of cycle ``t+3`` onwards, and shows offline from cycle ``t+8``.
+the transfers of cycle ``t+3`` onwards, and shows offline from cycle ``t+8``. A ``RELEASE`` of
+that memory executed in cycle ``a`` shows service from ``a+2``, and the collar serves functional
+reads from ``a+5``.
 
 ``MEM_STATUS`` shows each memory's state. A state that the controller sets (claimed when the
-batch is formed, dirty when it ends, service after ``RELEASE``, window) is shown one cycle after
-the change. A state that the collar reports is shown ``S + 3`` cycles after the collar changes:
-offline from ``R + S + 4`` cycles after claimed is first shown (one more after a functional read
-in the cycle before the claim took effect), and service after a repair reload ``S + 3`` cycles
-after ``func_ready_o`` rises. Where more than one row applies, the first one in the table is
-shown.
+batch is formed, dirty when it ends, window) is shown one cycle after the change, and service
+after ``RELEASE`` from the second cycle after the APB access cycle of the write. A state that the
+collar reports is shown ``S + 3`` cycles after the collar changes: offline from ``R + S + 4``
+cycles after claimed is first shown (one more after a functional read in the cycle before the
+claim took effect), and service after a repair reload ``S + 3`` cycles after ``func_ready_o``
+rises. This holds also when a memory is claimed again right after its last batch, so claimed is
+always shown before offline. After ``mem_rst_ni`` falls, the memory shows repairing from the
+fifth cycle on, whatever the controller had sent to the collar just before. After ``rst_ni`` the controller needs four cycles after the release
+of its internal reset to read the collars' state, and until then ``MEM_STATUS`` shows 0 for
+every memory and the boot-pending bit of ``STATUS`` is clear. Where more than one row applies,
+the first one in the table is shown.
 
 .. list-table::
    :header-rows: 1
@@ -699,6 +707,8 @@ The ``SW_REPAIR`` write itself completes without an error, and the outcome of th
 in ``STATUS[13:12]``. Only a write while a request is still busy is refused with ``pslverr_o``,
 and it leaves the code alone. A memory in reset or without its repair loaded refuses the
 request, and so does a ``mem_rst_ni`` that arrives while the request is still busy. A request
+written in the first cycles after ``rst_ni``, before the controller has read the collars' state,
+shows busy until it has, and is then taken or refused by the same rules. A request
 that enables a row entry (targets 0 and 1 with the enable bit, and target 3) with a row at or
 above the memory's row count is refused without the repair interrupt, on every path.
 
