@@ -373,14 +373,12 @@ module ol_apb
   assign pending_o = pending;
 
   // Commands and pulses
-  logic                abort_q;
-  logic [MAX_MEMS-1:0] release_q;
+  logic abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_q <= '0;
       abort_q <= 1'b0;
-      release_q <= '0;
       sw_repair_q <= '0;
     end else begin
       cmd_q <= '0;
@@ -397,7 +395,6 @@ module ol_apb
       end
 
       abort_q <= (write_kind == REG_CMD) && cmd_abort;
-      release_q <= (write_kind == REG_RELEASE) ? acc_q.wdata[MAX_MEMS-1:0] : '0;
 
       sw_repair_q <= '0;
       if (write_kind == REG_SW_REPAIR) begin
@@ -412,7 +409,9 @@ module ol_apb
 
   assign cmd_o = cmd_q;
   assign abort_o = abort_q;
-  assign release_o = release_q;
+  // A release leaves in the access cycle, so the scheduler's register is its only flop before the
+  // collar. One that completes just before rst_ni falls still reaches the collar.
+  assign release_o = (write_kind == REG_RELEASE) ? acc_q.wdata[MAX_MEMS-1:0] : '0;
   assign sw_repair_o = sw_repair_q;
 
   // Status, interrupts and sticky bits

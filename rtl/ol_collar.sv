@@ -132,6 +132,10 @@ module ol_collar
     return flags;
   endfunction
 
+  // Registered controls
+  collar_ctrl_t                    ctrl_q;
+  logic                            ctrl_reset_q;
+
   // Mode and ownership
   collar_mode_e                    mode_d;
   collar_mode_e                    mode_q;
@@ -208,25 +212,43 @@ module ol_collar
   repair_t                         repair_q;
   logic         [REPAIR_SEG_W-1:0] segment_q;
   logic                            repair_loaded_q;
+  logic                            chain_in_q;
+
+  // Status
+  collar_stat_t                    stat_d;
+  collar_stat_t                    stat_q;
+
+  // Controls from the scheduler and the controller reset
+  // Both arrive on wires from flops on the controller side. The raw isolation level closes the
+  // register's input, so nothing sent while the controller is being reset is taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q       <= '0;
+      ctrl_reset_q <= 1'b0;
+    end else begin
+      ctrl_q       <= ctrl_reset_i ? '0 : ctrl_i;
+      ctrl_reset_q <= ctrl_reset_i;
+    end
+  end
 
   // Mode
   always_comb begin
     mode_d = mode_q;
     unique case (mode_q)
       CM_SERVICE: begin
-        if (ctrl_i.claim) begin
+        if (ctrl_q.claim) begin
           mode_d = CM_CLAIMED;
         end
       end
       CM_CLAIMED: begin
-        if (ctrl_i.finish) begin
+        if (ctrl_q.finish) begin
           mode_d = CM_DIRTY;
         end
       end
       CM_DIRTY: begin
-        if (ctrl_i.claim) begin
+        if (ctrl_q.claim) begin
           mode_d = CM_CLAIMED;
-        end else if (ctrl_i.release_svc) begin
+        end else if (ctrl_q.release_svc) begin
           mode_d = CM_SERVICE;
         end
       end
@@ -349,8 +371,8 @@ module ol_collar
   end
 
   // Queue control
-  assign flush = ctrl_reset_i | ctrl_i.resync;
-  assign enqueue = op_i.valid & op_i.mask[MEM_INDEX] & ~flush;
+  assign flush = ctrl_reset_q | ctrl_q.resync;
+  assign enqueue = op_i.valid & op_i.mask[MEM_INDEX] & ~flush & ~ctrl_reset_i;
   assign head_valid = (count_q != '0);
 
   // In service the head issues only with a window open, and an indexed op only to a word of the
@@ -555,13 +577,19 @@ module ol_collar
   end
 
   // Repair register and chain segment
+  // The chain input flop sits in front of the segment, so every hop of the loop runs from one
+  // flop to the next.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      segment_q <= '0;
-    end else if (chain_i.capture) begin
-      segment_q <= repair_q;
-    end else if (chain_i.shift) begin
-      segment_q <= {chain_data_i, segment_q[REPAIR_SEG_W-1:1]};
+      segment_q  <= '0;
+      chain_in_q <= 1'b0;
+    end else if (!ctrl_reset_i) begin
+      if (chain_i.capture) begin
+        segment_q <= repair_q;
+      end else if (chain_i.shift) begin
+        segment_q  <= {chain_in_q, segment_q[REPAIR_SEG_W-1:1]};
+        chain_in_q <= chain_data_i;
+      end
     end
   end
 
@@ -569,7 +597,7 @@ module ol_collar
     if (!rst_ni) begin
       repair_q        <= '0;
       repair_loaded_q <= 1'b0;
-    end else if (chain_update_i) begin
+    end else if (chain_update_i && !ctrl_reset_i) begin
       repair_q        <= segment_q;
       repair_loaded_q <= 1'b1;
     end
@@ -582,7 +610,7 @@ module ol_collar
   // macro in the claim cycle and must still see the repair.
   logic repair_bypassed;
 
-  assign repair_bypassed = ctrl_i.repair_bypass && owned_q;
+  assign repair_bypassed = ctrl_q.repair_bypass && owned_q;
 
   always_comb begin
     mem_repair_o = repair_q;
@@ -595,14 +623,24 @@ module ol_collar
 
   // Status
   always_comb begin
-    stat_o = '0;
-    stat_o.mode = mode_q;
-    stat_o.owned = owned_q;
-    stat_o.test_idle = ~head_valid & ~beat_read_q & ~beat_fence_q & ~window_open;
-    stat_o.window_open = window_open;
-    stat_o.repair_loaded = repair_loaded_q;
-    stat_o.refused = rsp_err_q;
+    stat_d = '0;
+    stat_d.mode = mode_q;
+    stat_d.owned = owned_q;
+    stat_d.test_idle = ~head_valid & ~beat_read_q & ~beat_fence_q & ~window_open;
+    stat_d.window_open = window_open;
+    stat_d.repair_loaded = repair_loaded_q;
+    stat_d.refused = rsp_err_q;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '{mode: CM_SERVICE, test_idle: 1'b1, default: '0};
+    end else begin
+      stat_q <= stat_d;
+    end
+  end
+
+  assign stat_o = stat_q;
 
   // Assertion helpers
   logic [COUNT_W-1:0] count_by_credit;
@@ -641,7 +679,7 @@ module ol_collar
 
   // Window
   `OL_ASSERT(a_window_in_service, enqueue && is_window_cmd(op_i.kind) |-> service, clk_i, rst_ni)
-  `OL_ASSERT(a_window_claim, ctrl_i.claim |-> !window_open, clk_i, rst_ni)
+  `OL_ASSERT(a_window_claim, ctrl_q.claim |-> !window_open, clk_i, rst_ni)
   `OL_ASSERT(a_window_only_service, window_open |-> service, clk_i, rst_ni)
   `OL_ASSERT(a_test_redirected, test_access && service |-> head_hit, clk_i, rst_ni)
   `OL_ASSERT(a_test_in_window, head_valid && !flush && !restoring && service && window_open &&
@@ -651,6 +689,15 @@ module ol_collar
   `OL_ASSERT(a_steal_holds, steal_q && service |-> !func_ready_o, clk_i, rst_ni)
   `OL_ASSERT(a_func_wait, func_waiting |-> func_wait_q < WAIT_W'(WAIT_LIMIT), clk_i, rst_ni)
   `OL_ASSERT(a_shadow_in_service, func_shadow_xfer |-> service && window_open, clk_i, rst_ni)
+
+  // Registered controls
+  `OL_ASSERT(a_op_after_flush, op_i.valid && op_i.mask[MEM_INDEX] && !ctrl_reset_i |-> !flush,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_ctrl_one_mode, $onehot0({ctrl_q.claim, ctrl_q.finish, ctrl_q.release_svc}), clk_i,
+             rst_ni)
+  `OL_ASSERT(a_ctrl_iso_closed, $past(ctrl_reset_i) |-> ctrl_q == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_release_dirty, ctrl_q.release_svc |-> mode_q != CM_CLAIMED, clk_i, rst_ni)
+  `OL_ASSERT(a_finish_claimed, ctrl_q.finish |-> mode_q == CM_CLAIMED, clk_i, rst_ni)
 
   // Queue and credits
   `OL_ASSERT(a_queue_overflow, enqueue |-> count_q < QUEUE_FULL || dequeue, clk_i, rst_ni)
@@ -681,7 +728,7 @@ module ol_collar
   `OL_ASSERT_KNOWN(a_ret_ctrl_known, {ret_o.credit, ret_o.valid, ret_o.fence}, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_stat_known, stat_o, clk_i, rst_ni)
 
-  `OL_COVER(c_claim_under_read, ctrl_i.claim && func_access && !func_we_i, clk_i, rst_ni)
+  `OL_COVER(c_claim_under_read, ctrl_q.claim && func_access && !func_we_i, clk_i, rst_ni)
   `OL_COVER(c_steal_window, steal_q && win_access, clk_i, rst_ni)
   `OL_COVER(c_steal_test, steal_q && test_access, clk_i, rst_ni)
   `OL_COVER(c_wait_save_data, func_req_i && func_wait, clk_i, rst_ni)

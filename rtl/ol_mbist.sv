@@ -1,7 +1,8 @@
 // Olivenite-MBIST top: one controller, one collar per SRAM macro.
 // The controller broadcasts one test op per cycle to the collars through 0 to 2 request stages
-// per memory and takes read data back through as many return stages. Signals that cross
-// between the controller reset and the collar reset are isolated before either reset asserts.
+// per memory, with the collar controls beside it, and takes read data and status back through as
+// many return stages. Every signal between the two sides leaves a flop and reaches a flop, and
+// the isolation of each side closes the receiving flops' inputs before its reset asserts.
 
 module ol_mbist
   import ol_pkg::*;
@@ -239,6 +240,10 @@ module ol_mbist
   collar_ctrl_t [MAX_MEMS-1:0] collar_ctrl;
   collar_stat_t [MAX_MEMS-1:0] collar_stat;
   logic                        resync;
+  logic [MAX_MEMS-1:0]         mem_in_service;
+  logic [MAX_MEMS-1:0]         mem_offline;
+  logic [MAX_MEMS-1:0]         repair_loaded;
+  logic                        view_valid;
   logic                        march_start;
   march_run_t                  march_run;
   logic                        march_abort;
@@ -281,6 +286,7 @@ module ol_mbist
     .clk_i                (clk_i),
     .rst_ni               (ctrl_rst_n),
     .mem_rst_ni           (mem_rst_n),
+    .mem_iso_i            (mem_iso),
     .cfg_i                (cfg),
     .apply_o              (sched_apply),
     .pending_i            (cfg_pending),
@@ -297,6 +303,10 @@ module ol_mbist
     .collar_ctrl_o        (collar_ctrl),
     .collar_stat_i        (collar_stat),
     .resync_o             (resync),
+    .in_service_o         (mem_in_service),
+    .offline_o            (mem_offline),
+    .loaded_o             (repair_loaded),
+    .view_valid_o         (view_valid),
     .run_start_o          (sched_run_start),
     .run_begin_o          (sched_run_begin),
     .fifo_clear_o         (fifo_clear),
@@ -358,7 +368,6 @@ module ol_mbist
   test_op_t            inj_op;
   logic                inj_ready;
   logic [MAX_MEMS-1:0] resp_fence;
-  logic [MAX_MEMS-1:0] mem_in_service;
   row_req_t            row_req;
   logic                row_svc;
   logic                row_done;
@@ -370,7 +379,6 @@ module ol_mbist
 
   always_comb begin
     for (int unsigned idx = 0; idx < MAX_MEMS; idx++) begin
-      mem_in_service[idx] = (idx < NUM_MEMS) && (collar_stat[idx].mode == CM_SERVICE);
       mem_over_budget[idx] = BUDGET_W'(cfg.weight[idx]) > cfg.budget;
     end
   end
@@ -494,7 +502,7 @@ module ol_mbist
     .pause_o        (march_pause)
   );
 
-  // Per-memory path: request stages, collar, return stages, comparator
+  // Per-memory path: request, chain and status stages, collar, return stages, comparator
   logic [MAX_MEMS:0]   chain_link;
   chain_ctrl_t         chain_ctrl;
   logic [MAX_MEMS-1:0] chain_update;
@@ -502,37 +510,53 @@ module ol_mbist
 
   for (genvar mem = 0; mem < MAX_MEMS; mem++) begin : g_mem
     if (mem < NUM_MEMS) begin : g_used
-      test_op_t     op_staged;
-      test_op_t     op_collar;
+      collar_req_t  req_sent;
+      collar_req_t  req_staged;
       collar_ret_t  ret_collar;
       collar_ret_t  ret_isolated;
       collar_ret_t  ret_staged;
-      collar_ctrl_t ctrl_isolated;
       collar_stat_t stat_collar;
-      chain_ctrl_t  chain_isolated;
+      collar_stat_t stat_isolated;
+      logic [2:0]   strobe_sent;
+      logic [2:0]   strobe_staged;
+      chain_ctrl_t  chain_collar;
       logic         collar_ready;
 
+      // Ops and controls toward the collar
+      // The stages clear while the collar is isolated, so nothing in flight when a collar reset
+      // starts reaches the collar after its release. The collar closes its own inputs on ctrl_iso.
+      assign req_sent.op = op_issue;
+      assign req_sent.ctrl = collar_ctrl[mem];
+
       ol_stage #(
-        .WIDTH  ($bits(test_op_t)),
+        .WIDTH  ($bits(collar_req_t)),
         .STAGES (int'(GEOM[mem].req_stages))
       ) u_req_stage (
         .clk_i   (clk_i),
         .rst_ni  (ctrl_rst_n),
-        .clear_i (resync | mem_iso),
-        .data_i  (op_issue),
-        .data_o  (op_staged)
+        .clear_i (mem_iso),
+        .data_i  (req_sent),
+        .data_o  (req_staged)
       );
 
-      // Isolation toward the collar
+      // Chain strobes, the same depth for every collar so that all of them shift together
+      assign strobe_sent = {chain_ctrl.capture, chain_ctrl.shift, chain_update[mem]};
+
+      ol_stage #(
+        .WIDTH  (3),
+        .STAGES (CHAIN_STAGES)
+      ) u_chain_stage (
+        .clk_i   (clk_i),
+        .rst_ni  (ctrl_rst_n),
+        .clear_i (mem_iso),
+        .data_i  (strobe_sent),
+        .data_o  (strobe_staged)
+      );
+
       always_comb begin
-        op_collar = op_staged;
-        // Ops still in the stages when a collar reset starts are dropped, so none reaches the
-        // collar after its release and before the resynchronization.
-        op_collar.valid = op_staged.valid & ~ctrl_iso & ~mem_iso;
-        ctrl_isolated = ctrl_iso ? '0 : collar_ctrl[mem];
-        chain_isolated = chain_ctrl;
-        chain_isolated.shift = chain_ctrl.shift & ~ctrl_iso;
-        chain_isolated.capture = chain_ctrl.capture & ~ctrl_iso;
+        chain_collar = '0;
+        chain_collar.capture = strobe_staged[2];
+        chain_collar.shift = strobe_staged[1];
       end
 
       ol_collar #(
@@ -559,26 +583,34 @@ module ol_mbist
         .mem_bm_o       (mem_bm_o[mem]),
         .mem_dout_i     (mem_dout_i[mem]),
         .mem_repair_o   (mem_repair[mem]),
-        .op_i           (op_collar),
+        .op_i           (req_staged.op),
         .ret_o          (ret_collar),
-        .ctrl_i         (ctrl_isolated),
+        .ctrl_i         (req_staged.ctrl),
         .stat_o         (stat_collar),
-        .chain_i        (chain_isolated),
+        .chain_i        (chain_collar),
         .chain_data_i   (chain_link[mem]),
         .chain_data_o   (chain_link[mem+1]),
-        .chain_update_i (chain_update[mem] & ~ctrl_iso)
+        .chain_update_i (strobe_staged[0])
       );
 
       assign func_ready_o[mem] = collar_ready & ~mem_busy;
 
-      // Isolation toward the controller
-      always_comb begin
-        ret_isolated = mem_iso ? '0 : ret_collar;
-        collar_stat[mem] = stat_collar;
-        if (mem_iso) begin
-          collar_stat[mem] = '0;
-        end
-      end
+      // Isolation toward the controller, at the first flop of each path
+      // The status stages need no clear: their input reads zero for the whole isolation, which
+      // outlasts two stages, and the view clears its flags itself.
+      assign ret_isolated = mem_iso ? '0 : ret_collar;
+      assign stat_isolated = mem_iso ? '0 : stat_collar;
+
+      ol_stage #(
+        .WIDTH  ($bits(collar_stat_t)),
+        .STAGES (int'(GEOM[mem].rsp_stages))
+      ) u_stat_stage (
+        .clk_i   (clk_i),
+        .rst_ni  (ctrl_rst_n),
+        .clear_i (1'b0),
+        .data_i  (stat_isolated),
+        .data_o  (collar_stat[mem])
+      );
 
       ol_stage #(
         .WIDTH  ($bits(collar_ret_t)),
@@ -675,16 +707,7 @@ module ol_mbist
   );
 
   // Fuse reload and the repair chain
-  logic [MAX_MEMS-1:0] repair_loaded;
-  logic [MAX_MEMS-1:0] mem_offline;
-  logic                repair_exhausted;
-
-  always_comb begin
-    for (int unsigned idx = 0; idx < MAX_MEMS; idx++) begin
-      repair_loaded[idx] = (idx >= NUM_MEMS) | collar_stat[idx].repair_loaded;
-      mem_offline[idx] = (idx < NUM_MEMS) & (collar_stat[idx].mode != CM_SERVICE);
-    end
-  end
+  logic repair_exhausted;
 
   ol_repair #(
     .NUM_MEMS (NUM_MEMS),
@@ -692,6 +715,7 @@ module ol_mbist
   ) u_repair (
     .clk_i         (clk_i),
     .rst_ni        (ctrl_rst_n),
+    .mem_iso_i     (mem_iso),
     .fuse_req_o    (fuse_req_o),
     .fuse_addr_o   (fuse_addr_o),
     .fuse_ack_i    (fuse_ack_i),
@@ -718,6 +742,7 @@ module ol_mbist
     .image_valid_o (image_valid),
     .sw_repair_i   (sw_repair),
     .sw_status_o   (sw_repair_status),
+    .view_valid_i  (view_valid),
     .mem_busy_i    (run_mask & {MAX_MEMS{run_active}}),
     .mem_offline_i (mem_offline),
     .over_budget_i (mem_over_budget),

@@ -56,6 +56,12 @@ package ol_pkg;
   // Resynchronization after a core reset
   localparam int unsigned RESYNC_CYCLES = 8;
 
+  // Registered collar interface
+  localparam int unsigned MAX_STAGES = 2;
+  localparam int unsigned CHAIN_STAGES = 2;
+  localparam int unsigned REPAIR_SETTLE = CHAIN_STAGES + MAX_STAGES + 2;
+  localparam int unsigned VIEW_FILL = MAX_STAGES + 2;
+
   // Per-memory geometry, one entry per collar
   typedef struct packed {
     logic [3:0] addr_bits;
@@ -223,6 +229,12 @@ package ol_pkg;
     logic resync;
     logic repair_bypass;
   } collar_ctrl_t;
+
+  // Request stage payload: an op and the collar controls that leave with it
+  typedef struct packed {
+    test_op_t     op;
+    collar_ctrl_t ctrl;
+  } collar_req_t;
 
   typedef enum logic [1:0] {
     CM_SERVICE = 2'd0,

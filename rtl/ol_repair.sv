@@ -5,6 +5,8 @@
 // targets. We mirror every collar's register in image_o from the bits that pass, so a free spare
 // row can be chosen before the rotation, in which the row bits of a segment go by before its
 // enable bits. After a controller reset a scan rotation refills the mirror before anything else.
+// The chain strobes reach every collar three cycles after the sequencer issues them, so the data
+// side that feeds and reads the loop runs on a delayed copy of the sequencer.
 
 `include "ol_assert.svh"
 
@@ -16,6 +18,7 @@ module ol_repair
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic mem_iso_i,
 
     // Fuse box
     output logic                   fuse_req_o,
@@ -56,6 +59,7 @@ module ol_repair
     output logic                       image_valid_o,
     input  sw_repair_t                 sw_repair_i,
     output rep_status_e                sw_status_o,
+    input  logic                       view_valid_i,
     input  logic        [MAX_MEMS-1:0] mem_busy_i,
     input  logic        [MAX_MEMS-1:0] mem_offline_i,
     input  logic        [MAX_MEMS-1:0] over_budget_i,
@@ -64,10 +68,13 @@ module ol_repair
 );
 
   localparam logic [MAX_MEMS-1:0] MEMS_USED = {MAX_MEMS{1'b1}} >> (MAX_MEMS - NUM_MEMS);
-  localparam int unsigned BIT_W = $clog2(REPAIR_SEG_W);
+  localparam int unsigned BIT_W = $clog2(REPAIR_SEG_W + 2);
   localparam int unsigned SPAN = 2 ** BIT_W;
-  localparam int unsigned ROTATION = NUM_MEMS * REPAIR_SEG_W;
+  localparam int unsigned ROTATION = NUM_MEMS * (REPAIR_SEG_W + 1) + 1;
   localparam int unsigned COUNT_W = $clog2(ROTATION + 1);
+
+  // Collar time: our chain register and the chain stages
+  localparam int unsigned CHAIN_DELAY = CHAIN_STAGES + 1;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -76,6 +83,7 @@ module ol_repair
     ST_CAPTURE,
     ST_SHIFT,
     ST_UPDATE,
+    ST_SETTLE,
     ST_FINISH
   } state_e;
 
@@ -185,6 +193,22 @@ module ol_repair
   logic svc_taken_d, svc_taken_q;
   logic svc_event_d, svc_event_q;
   repair_t [MAX_MEMS-1:0] image_q;
+  sw_repair_t sw_hold_d, sw_hold_q;
+
+  // Sequencer steps in collar time
+  typedef struct packed {
+    logic                 shift;
+    logic                 update;
+    logic [MEM_IDX_W-1:0] slot;
+    logic [BIT_W-1:0]     bit_idx;
+  } chain_step_t;
+
+  chain_step_t [CHAIN_DELAY-1:0] step_q;
+  chain_step_t                   step;
+  logic                          pad;
+
+  assign step = step_q[CHAIN_DELAY-1];
+  assign pad  = step.bit_idx >= BIT_W'(REPAIR_SEG_W);
 
   // Chain bit of the current shift
   // Segments are read through a power-of-two span, so no bit index can fall outside them.
@@ -201,24 +225,33 @@ module ol_repair
 
   assign field_span  = SPAN'(sw_field_q);
   assign bits_span   = SPAN'(sw_bits_q);
-  assign image_span  = SPAN'(image_q[slot_q]);
-  assign result_span = SPAN'(bira_result_i[slot_q]);
-  assign slot_target = target_q[slot_q];
-  assign slot_field  = op_q inside {OP_SOFT, OP_ROW} ? field_span[bit_q] : 1'b1;
+  assign image_span  = SPAN'(image_q[step.slot]);
+  assign result_span = SPAN'(bira_result_i[step.slot]);
+  assign slot_target = target_q[step.slot];
+  assign slot_field  = op_q inside {OP_SOFT, OP_ROW} ? field_span[step.bit_idx] : 1'b1;
 
   always_comb begin
     unique case (op_q)
-      OP_SOFT, OP_ROW: new_bit = bits_span[bit_q];
-      OP_BIRA: new_bit = result_span[bit_q];
-      default: new_bit = image_span[bit_q];
+      OP_SOFT, OP_ROW: new_bit = bits_span[step.bit_idx];
+      OP_BIRA: new_bit = result_span[step.bit_idx];
+      default: new_bit = image_span[step.bit_idx];
     endcase
   end
 
-  assign chain_bit = slot_target && slot_field ? new_bit : chain_data_i;
+  // Pad positions are the collars' chain input flops and our own output flop
+  always_comb begin
+    if (pad) begin
+      chain_bit = 1'b0;
+    end else if (slot_target && slot_field) begin
+      chain_bit = new_bit;
+    end else begin
+      chain_bit = chain_data_i;
+    end
+  end
 
   // A software write or a BIRA load reaches the image only at the update, so a cancelled one
   // leaves no trace.
-  assign image_hold = (op_q inside {OP_SOFT, OP_ROW} && slot_target && field_span[bit_q]) ||
+  assign image_hold = pad || (op_q inside {OP_SOFT, OP_ROW} && slot_target && field_span[step.bit_idx]) ||
       (op_q == OP_BIRA && slot_target);
   assign sw_image = (image_q[soft_mem_q] & ~sw_field_q) | (sw_bits_q & sw_field_q);
 
@@ -282,17 +315,32 @@ module ol_repair
   assign sw_ready = mem_offline_i[sw_req_q.mem] && loaded_i[sw_req_q.mem] &&
       MEMS_USED[sw_req_q.mem];
 
+  // A request that arrives before the scheduler's view of the collars is valid waits for it, so
+  // it is never decided from the view's reset value.
+  sw_repair_t sw_in;
+
+  always_comb begin
+    sw_in = sw_hold_q.valid ? sw_hold_q : sw_repair_i;
+    sw_in.valid = sw_in.valid && view_valid_i;
+    sw_hold_d = sw_hold_q;
+    if (view_valid_i) begin
+      sw_hold_d.valid = 1'b0;
+    end else if (sw_repair_i.valid) begin
+      sw_hold_d = sw_repair_i;
+    end
+  end
+
   // A memory in service takes only a new row repair in a free entry, through a repair window.
   logic sw_in_service;
   logic sw_row_range;
 
   // A row beyond the memory's rows would remap the row its low bits name
-  assign sw_row_range = sw_repair_i.target == REP_IO ||
-      (!sw_repair_i.enable && sw_repair_i.target != REP_ROW_ANY) ||
-      (sw_repair_i.value & ~row_mask(sw_repair_i.mem)) == '0;
+  assign sw_row_range = sw_in.target == REP_IO ||
+      (!sw_in.enable && sw_in.target != REP_ROW_ANY) ||
+      (sw_in.value & ~row_mask(sw_in.mem)) == '0;
 
-  assign sw_in_service = !mem_offline_i[sw_repair_i.mem] && sw_repair_i.target == REP_ROW_ANY &&
-      loaded_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem] && !over_budget_i[sw_repair_i.mem];
+  assign sw_in_service = !mem_offline_i[sw_in.mem] && sw_in.target == REP_ROW_ANY &&
+      loaded_i[sw_in.mem] && MEMS_USED[sw_in.mem] && !over_budget_i[sw_in.mem];
   assign sw_exhausted = sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en &&
       image_q[sw_req_q.mem].row1_en;
 
@@ -324,19 +372,19 @@ module ol_repair
     svc_event_d = svc_event_q;
 
     // Software requests. One is taken at a time and the register file refuses the rest.
-    if (sw_repair_i.valid && !sw_pend_q) begin
+    if (sw_in.valid && !sw_pend_q) begin
       if (!sw_row_range) begin
         sw_result_d = REP_ST_REFUSED;
-      end else if (mem_offline_i[sw_repair_i.mem] && MEMS_USED[sw_repair_i.mem]) begin
+      end else if (mem_offline_i[sw_in.mem] && MEMS_USED[sw_in.mem]) begin
         sw_pend_d = 1'b1;
         sw_svc_d  = 1'b0;
-        sw_req_d  = sw_repair_i;
+        sw_req_d  = sw_in;
       end else if (sw_in_service) begin
         sw_pend_d = 1'b1;
         sw_svc_d = 1'b1;
         svc_taken_d = 1'b0;
         svc_event_d = 1'b0;
-        sw_req_d = sw_repair_i;
+        sw_req_d = sw_in;
       end else begin
         sw_result_d = REP_ST_REFUSED;
       end
@@ -454,8 +502,11 @@ module ol_repair
         state_d = ST_SHIFT;
       end
 
+      // Each slot ends with the pad of its collar's chain input flop, and slot 0 with one more
+      // for our own output flop.
       ST_SHIFT: begin
-        if (bit_q == BIT_W'(REPAIR_SEG_W - 1)) begin
+        if (bit_q == BIT_W'(REPAIR_SEG_W + 1) ||
+            (bit_q == BIT_W'(REPAIR_SEG_W) && slot_q != '0)) begin
           bit_d  = '0;
           slot_d = slot_q - 1'b1;
           if (slot_q == '0) begin
@@ -468,7 +519,17 @@ module ol_repair
 
       ST_UPDATE: begin
         image_valid_d = 1'b1;
-        state_d = ST_FINISH;
+        bit_d = '0;
+        state_d = ST_SETTLE;
+      end
+
+      // The update acts in the collars three cycles later, and the view shows its repair-loaded
+      // flag up to five cycles after that.
+      ST_SETTLE: begin
+        bit_d = bit_q + 1'b1;
+        if (bit_q == BIT_W'(REPAIR_SETTLE - 1)) begin
+          state_d = ST_FINISH;
+        end
       end
 
       ST_FINISH: begin
@@ -521,6 +582,7 @@ module ol_repair
       sw_svc_q <= 1'b0;
       svc_taken_q <= 1'b0;
       svc_event_q <= 1'b0;
+      sw_hold_q <= '0;
     end else begin
       state_q <= state_d;
       op_q <= op_d;
@@ -547,6 +609,42 @@ module ol_repair
       sw_svc_q <= sw_svc_d;
       svc_taken_q <= svc_taken_d;
       svc_event_q <= svc_event_d;
+      sw_hold_q <= sw_hold_d;
+    end
+  end
+
+  // Chain strobes and the delayed sequencer
+  // The strobes leave registers cleared while the collars are isolated, so no strobe in flight
+  // reaches a collar after its reset.
+  logic                capture_q;
+  logic                shift_q;
+  logic [MAX_MEMS-1:0] update_q;
+  logic                chain_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q <= 1'b0;
+      shift_q <= 1'b0;
+      update_q  <= '0;
+      step_q <= '0;
+      chain_out_q <= 1'b0;
+    end else begin
+      capture_q <= !mem_iso_i && state_q == ST_CAPTURE;
+      shift_q   <= !mem_iso_i && state_q == ST_SHIFT;
+      update_q  <= '0;
+      if (!mem_iso_i) begin
+        update_q <= state_q == ST_UPDATE && !cancel_q ? target_q : '0;
+      end
+      step_q[0].shift <= state_q == ST_SHIFT;
+      step_q[0].update <= state_q == ST_UPDATE && !cancel_q;
+      step_q[0].slot <= slot_q;
+      step_q[0].bit_idx <= bit_q;
+      for (int unsigned stage = 1; stage < CHAIN_DELAY; stage++) begin
+        step_q[stage] <= step_q[stage-1];
+      end
+      if (step.shift) begin
+        chain_out_q <= chain_bit;
+      end
     end
   end
 
@@ -557,12 +655,11 @@ module ol_repair
     end else if (state_q == ST_FUSE_REQ && fuse_ack_i && fuse_word_q) begin
       image_q[fuse_mem_q] <= record_ok(word0_q, fuse_data_i) ?
           record_repair(word0_q, fuse_data_i[0]) : '0;
-    end else if (state_q == ST_SHIFT && !image_hold) begin
-      image_q[slot_q][bit_q] <= chain_bit;
-    end else if (state_q == ST_UPDATE && op_q inside {OP_SOFT, OP_ROW} && target_q != '0 &&
-                 !cancel_q) begin
+    end else if (step.shift && !image_hold) begin
+      image_q[step.slot][step.bit_idx] <= chain_bit;
+    end else if (step.update && op_q inside {OP_SOFT, OP_ROW} && target_q != '0) begin
       image_q[soft_mem_q] <= sw_image;
-    end else if (state_q == ST_UPDATE && op_q == OP_BIRA && !cancel_q) begin
+    end else if (step.update && op_q == OP_BIRA) begin
       for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
         if (target_q[mem]) begin
           image_q[mem] <= bira_result_i[mem];
@@ -577,10 +674,10 @@ module ol_repair
   assign boot_busy_o = op_q == OP_BOOT && state_q != ST_IDLE;
   assign boot_done_o = op_q == OP_BOOT && state_q == ST_FINISH && !cancel_q;
   assign bira_done_o = op_q == OP_BIRA && state_q == ST_FINISH && !cancel_q;
-  assign chain_o.capture = state_q == ST_CAPTURE;
-  assign chain_o.shift = state_q == ST_SHIFT;
-  assign chain_o.data = state_q == ST_SHIFT ? chain_bit : 1'b0;
-  assign chain_update_o = state_q == ST_UPDATE && !cancel_q ? target_q : '0;
+  assign chain_o.capture = capture_q;
+  assign chain_o.shift = shift_q;
+  assign chain_o.data = chain_out_q;
+  assign chain_update_o = update_q;
   assign fuse_error_o = fuse_error_q;
   // A collar without its repair loaded holds none, whatever the image kept from before its reset
   always_comb begin
@@ -595,7 +692,7 @@ module ol_repair
   assign svc_req_o.valid = sw_pend_q && sw_svc_q;
   assign svc_req_o.mem = sw_req_q.mem;
   assign svc_req_o.row = sw_req_q.value & row_mask(sw_req_q.mem);
-  assign sw_status_o = sw_pend_q ? REP_ST_BUSY : sw_result_q;
+  assign sw_status_o = sw_pend_q || sw_hold_q.valid ? REP_ST_BUSY : sw_result_q;
   assign repair_event_o = repair_event_q;
 
   // Assertions
@@ -608,10 +705,10 @@ module ol_repair
       shift_count_q <= '0;
       op_open_q <= 1'b0;
     end else begin
-      if (chain_o.capture) begin
+      if (state_q == ST_CAPTURE) begin
         shift_count_q <= '0;
         op_open_q <= 1'b1;
-      end else if (chain_o.shift) begin
+      end else if (state_q == ST_SHIFT) begin
         shift_count_q <= shift_count_q + 1'b1;
       end
       if (state_q == ST_FINISH) begin
@@ -620,39 +717,56 @@ module ol_repair
     end
   end
 
+  logic steps_busy;
+
+  always_comb begin
+    steps_busy = 1'b0;
+    for (int unsigned stage = 0; stage < CHAIN_DELAY; stage++) begin
+      steps_busy |= step_q[stage].shift | step_q[stage].update;
+    end
+  end
+
   `OL_ASSERT(a_fuse_hold, fuse_req_o && !fuse_ack_i |=> fuse_req_o && $stable(fuse_addr_o), clk_i,
              rst_ni)
   `OL_ASSERT(a_fuse_ack_req, fuse_ack_i |-> fuse_req_o, clk_i, rst_ni)
   `OL_ASSERT(a_fuse_gap, fuse_ack_i |=> !fuse_req_o, clk_i, rst_ni)
   `OL_ASSERT(a_fuse_idle_chain, !(fuse_req_o && (chain_o.shift || chain_o.capture)), clk_i, rst_ni)
-  `OL_ASSERT(a_capture_once, chain_o.capture |-> !op_open_q && !chain_o.shift, clk_i, rst_ni)
-  `OL_ASSERT(a_shift_in_op, chain_o.shift |-> op_open_q && shift_count_q < COUNT_W'(ROTATION),
+  `OL_ASSERT(a_capture_once, state_q == ST_CAPTURE |-> !op_open_q, clk_i, rst_ni)
+  `OL_ASSERT(a_chain_one_op, !(chain_o.shift && chain_o.capture), clk_i, rst_ni)
+  `OL_ASSERT(a_shift_in_op, state_q == ST_SHIFT |-> op_open_q && shift_count_q < COUNT_W'(ROTATION),
              clk_i, rst_ni)
   `OL_ASSERT(a_rotation, state_q == ST_UPDATE |-> op_open_q && shift_count_q == COUNT_W'(ROTATION),
              clk_i, rst_ni)
   `OL_ASSERT(a_update_after_rotation,
-             chain_update_o != '0 |-> op_open_q && shift_count_q == COUNT_W'(ROTATION), clk_i,
+             chain_update_o != '0 |-> $past(state_q) == ST_UPDATE && state_q == ST_SETTLE, clk_i,
              rst_ni)
+  `OL_ASSERT(a_strobe_follows_state, !$past(mem_iso_i) |-> chain_o.shift == ($past(state_q) ==
+             ST_SHIFT) && chain_o.capture == ($past(state_q) == ST_CAPTURE), clk_i, rst_ni)
+  `OL_ASSERT(a_data_side_in_op, step.shift || step.update |-> op_open_q, clk_i, rst_ni)
+  `OL_ASSERT(a_settle_covers_delay, state_q == ST_FINISH |-> !steps_busy, clk_i, rst_ni)
   `OL_ASSERT(a_update_targets, (chain_update_o & ~MEMS_USED) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_soft_update_one, op_q inside {OP_SOFT, OP_ROW} |-> $onehot0(chain_update_o), clk_i,
              rst_ni)
   `OL_ASSERT(a_row_update_target, op_q == OP_ROW && chain_update_o != '0 |->
-             chain_update_o == MAX_MEMS'(1) << soft_mem_q && loaded_i[soft_mem_q], clk_i, rst_ni)
+             chain_update_o == MAX_MEMS'(1) << soft_mem_q && ($past(loaded_i) & chain_update_o) != '0,
+             clk_i, rst_ni)
   `OL_ASSERT(a_row_held, row_req_i.valid && !row_done_o && loaded_i[row_req_i.mem] |=>
              row_req_i.valid && $stable(row_req_i), clk_i, rst_ni)
   `OL_ASSERT(a_row_loaded, row_req_i.valid |-> image_valid_q, clk_i, rst_ni)
   `OL_ASSERT(a_boot_after_row, $rose(boot_busy_o) |-> $past(state_q) == ST_IDLE, clk_i, rst_ni)
   `OL_ASSERT(a_boot_done_pulse, boot_done_o |=> !boot_done_o, clk_i, rst_ni)
-  `OL_ASSERT(a_request_when_free, sw_repair_i.valid |-> !sw_pend_q, clk_i, rst_ni)
+  `OL_ASSERT(a_request_when_free, sw_repair_i.valid |-> !sw_pend_q && !sw_hold_q.valid, clk_i,
+             rst_ni)
+  `OL_ASSERT(a_hold_until_valid, sw_hold_q.valid |-> $past(!view_valid_i), clk_i, rst_ni)
 
   // A free row is chosen from the image, so the image must match what the chain brings back.
   logic image_compared;
 
-  assign image_compared = chain_o.shift && !cancel_q && slot_q == soft_mem_q &&
+  assign image_compared = step.shift && !pad && !cancel_q && step.slot == soft_mem_q &&
       ((op_q == OP_SOFT && sw_any_q && sw_ready) || (op_q == OP_ROW && loaded_i[soft_mem_q]));
 
-  `OL_ASSERT(a_image_tracks_chain, image_compared |-> chain_data_i == image_span[bit_q], clk_i,
-             rst_ni)
+  `OL_ASSERT(a_image_tracks_chain, image_compared |-> chain_data_i == image_span[step.bit_idx],
+             clk_i, rst_ni)
 
   // BIRA loads: one at a time, held until done, with results that stay put while they rotate.
   // Only a collar reset, seen here first as a falling repair-loaded flag, withdraws a request.

@@ -1,7 +1,7 @@
 // Scheduler: keeps the run requests, picks boot, production or in-field in that order, and steps
 // a production run through its batches. A batch is the group's untested memories in index order
-// within the power budget. We claim their collars, start the March engine once all are owned, and
-// turn the compare results into verdicts when the engine and the comparators are done. With the
+// within the power budget. We claim their collars and start the March engine in the next cycle,
+// since the claim reaches each collar ahead of the ops, and turn the compare results into verdicts when the engine and the comparators are done. With the
 // retention option the engine then runs the retention pass on the same batch before we take the
 // verdicts, and with BIRA we then have the batch analysed and its repair loaded. Power commits are
 // taken at element boundaries, and after either core reset nothing starts until the collars have
@@ -18,6 +18,7 @@ module ol_sched
     input logic clk_i,
     input logic rst_ni,
     input logic mem_rst_ni,
+    input logic mem_iso_i,
 
     // Register file
     input  cfg_t                      cfg_i,
@@ -38,6 +39,10 @@ module ol_sched
     output collar_ctrl_t [MAX_MEMS-1:0] collar_ctrl_o,
     input  collar_stat_t [MAX_MEMS-1:0] collar_stat_i,
     output logic                        resync_o,
+    output logic         [MAX_MEMS-1:0] in_service_o,
+    output logic         [MAX_MEMS-1:0] offline_o,
+    output logic         [MAX_MEMS-1:0] loaded_o,
+    output logic                        view_valid_o,
 
     // Engine
     output logic                       run_start_o,
@@ -200,18 +205,19 @@ module ol_sched
 
   // Collar status, resynchronization and collar controls
   logic [MAX_MEMS-1:0] mode_claimed;
-  logic [MAX_MEMS-1:0] owned;
   logic                resync_last;
   logic                ready;
   logic                need_boot;
   logic                boot_want;
 
   ol_sched_collars #(
-      .NUM_MEMS(NUM_MEMS)
+      .NUM_MEMS(NUM_MEMS),
+      .GEOM    (GEOM)
   ) u_collars (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .mem_rst_ni    (mem_rst_ni),
+      .mem_iso_i     (mem_iso_i),
       .collar_stat_i (collar_stat_i),
       .collar_ctrl_o (collar_ctrl_o),
       .claim_i       (pulse_q.claim),
@@ -222,8 +228,11 @@ module ol_sched
       .release_i     (release_i),
       .infield_mem_i (infield_mem_i),
       .mode_claimed_o(mode_claimed),
-      .owned_o       (owned),
       .refused_o     (func_refused_o),
+      .in_service_o  (in_service_o),
+      .offline_o     (offline_o),
+      .loaded_o      (loaded_o),
+      .view_valid_o  (view_valid_o),
       .resync_o      (resync_o),
       .resync_last_o (resync_last),
       .ready_o       (ready),
@@ -430,17 +439,15 @@ module ol_sched
         end
       end
 
+      // One cycle. The finish of an abort follows the claim through the same stages.
       ST_CLAIM: begin
         if (abort_now) begin
-          // Finish only once every claim has taken effect
-          if ((run_q.batch & ~mode_claimed) == '0) begin
-            verdict_abort = run_q.batch;
-            pulse_d.finish = run_q.batch;
-            run_d.batch = '0;
-            run_d.run_mask = '0;
-            state_d = ST_IDLE;
-          end
-        end else if ((run_q.batch & ~owned) == '0) begin
+          verdict_abort = run_q.batch;
+          pulse_d.finish = run_q.batch;
+          run_d.batch = '0;
+          run_d.run_mask = '0;
+          state_d = ST_IDLE;
+        end else begin
           pulse_d.march_start = 1'b1;
           run_d.march_run.mask = run_q.batch;
           run_d.march_run.last_index = last_index(run_q.batch);
@@ -730,7 +737,9 @@ module ol_sched
   `OL_ASSERT(a_budget, !ready || !mem_rst_ni || weight_sum(inflight_i & MEMS_USED, cfg_i.weight
              ) <= int'(cfg_i.budget), clk_i, rst_ni)
   `OL_ASSERT(a_claim_in_run, claim_vec != '0 |-> run_type_o == RUN_PROD, clk_i, rst_ni)
-  `OL_ASSERT(a_start_owned, march_start_o |-> (march_run_o.mask & ~owned) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_claim_one_cycle, state_q == ST_CLAIM |=> state_q != ST_CLAIM, clk_i, rst_ni)
+  `OL_ASSERT(a_start_after_claim, march_start_o && !run_q.retention_pass |->
+             $past(state_q == ST_CLAIM, 1), clk_i, rst_ni)
   `OL_ASSERT(a_start_ready, march_start_o |-> !march_busy_i && !boot_busy_i && !resync_o, clk_i,
              rst_ni)
   `OL_ASSERT(a_one_run, !(boot_busy_i && march_busy_i), clk_i, rst_ni)
