@@ -4,6 +4,7 @@ bind ol_collar ol_collar_order_check #(
     .MEM_INDEX(MEM_INDEX),
     .GEOM     (GEOM)
 ) u_order_check (
+    .stat_now_i   (stat_d),
     .queue_count_i(count_q),
     .func_access_i(func_access),
     .test_access_i(test_access),

@@ -27,9 +27,9 @@ module ol_collar_order_check
     input test_op_t     op_i,
     input collar_ret_t  ret_o,
     input collar_ctrl_t ctrl_i,
-    input collar_stat_t stat_o,
 
     // Internal state of the collar
+    input collar_stat_t       stat_now_i,
     input logic [COUNT_W-1:0] queue_count_i,
     input logic               func_access_i,
     input logic               test_access_i,
@@ -64,13 +64,27 @@ module ol_collar_order_check
     return MAX_ADDR_W'(low);
   endfunction
 
+  // The collar takes its controls and the controller reset through registers of its own
+  collar_ctrl_t ctrl_seen_q;
+  logic         reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_seen_q  <= '0;
+      reset_seen_q <= 1'b0;
+    end else begin
+      ctrl_seen_q  <= ctrl_reset_i ? '0 : ctrl_i;
+      reset_seen_q <= ctrl_reset_i;
+    end
+  end
+
   logic flush;
   logic enqueue;
   logic service;
 
-  assign flush = ctrl_reset_i || ctrl_i.resync;
-  assign enqueue = op_i.valid && op_i.mask[MEM_INDEX] && !flush;
-  assign service = stat_o.mode == CM_SERVICE;
+  assign flush = reset_seen_q || ctrl_seen_q.resync;
+  assign enqueue = op_i.valid && op_i.mask[MEM_INDEX] && !flush && !ctrl_reset_i;
+  assign service = stat_now_i.mode == CM_SERVICE;
 
   // Ops queued and not yet credited
   logic [COUNT_W-1:0] pending_q;
@@ -122,7 +136,7 @@ module ol_collar_order_check
   logic [RESTORE_W-1:0]   restore_q;
   logic [WIN_IDX_W:0]     restored_q;
 
-  assign restore_pending = service && !flush && stat_o.window_open &&
+  assign restore_pending = service && !flush && stat_now_i.window_open &&
       (restoring_i || close_head_i);
   assign restore_write = restore_pending && win_access_i;
 
@@ -159,11 +173,11 @@ module ol_collar_order_check
       !func_access_i || (func_req_i && func_ready_o && mem_wen_o == func_we_i &&
                          mem_addr_o == (func_addr_i & ADDR_MASK)));
   a_port_test_claimed: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !test_access_i || service || (stat_o.mode == CM_CLAIMED && stat_o.owned));
+      !test_access_i || service || (stat_now_i.mode == CM_CLAIMED && stat_now_i.owned));
   a_port_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !win_access_i || (service && !test_access_i));
   a_port_claimed: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(stat_o.mode == CM_CLAIMED && stat_o.owned && func_access_i));
+      !(stat_now_i.mode == CM_CLAIMED && stat_now_i.owned && func_access_i));
 
   // Queue order and credits
   a_credit_queued: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -171,7 +185,7 @@ module ol_collar_order_check
   a_queue_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
       queue_count_i == pending_q);
   a_idle_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !stat_o.test_idle || pending_q == '0);
+      !stat_now_i.test_idle || pending_q == '0);
   a_order_access: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !turn || test_access_i == (in_range_q && kind_q inside {OP_WRITE, OP_READ, OP_READ_RAW}));
   a_order_addr: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -268,6 +282,7 @@ module ol_collar_order_formal
       .MEM_INDEX(0),
       .GEOM     (GEOM)
   ) u_check (
+      .stat_now_i   (u_collar.stat_d),
       .queue_count_i(u_collar.count_q),
       .func_access_i(u_collar.func_access),
       .test_access_i(u_collar.test_access),
@@ -289,8 +304,11 @@ module ol_collar_order_formal
   logic                  indexed;
   logic                  in_window;
 
-  assign flush = ctrl_reset_i || ctrl_i.resync;
-  assign enqueue = op_i.valid && op_i.mask[0] && !flush;
+  collar_ctrl_t          ctrl_seen;
+
+  assign ctrl_seen = u_check.ctrl_seen_q;
+  assign flush = u_check.flush;
+  assign enqueue = u_check.enqueue;
   assign pending = u_check.pending_q;
   assign target = u_check.phys_addr(op_i.index, op_i.addr_mode);
   assign indexed = op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW};
@@ -306,7 +324,7 @@ module ol_collar_order_formal
       window_q <= 1'b0;
       settle_q <= 1'b1;
     end else begin
-      if (settle_q && stat_o.test_idle) begin
+      if (settle_q && u_collar.stat_d.test_idle) begin
         settle_q <= 1'b0;
       end
       if (enqueue && op_i.kind == OP_WIN_OPEN) begin
@@ -328,9 +346,9 @@ module ol_collar_order_formal
       !enqueue || op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW, OP_WIN_OPEN, OP_WIN_SLIDE,
                                     OP_WIN_CLOSE, OP_FENCE});
   m_op_quiet: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !enqueue || !(ctrl_i.claim || ctrl_i.finish || ctrl_i.release_svc));
+      !enqueue || !(ctrl_seen.claim || ctrl_seen.finish || ctrl_seen.release_svc));
   m_op_mode: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !enqueue || stat_o.mode == CM_SERVICE || (stat_o.mode == CM_CLAIMED &&
+      !enqueue || u_collar.stat_d.mode == CM_SERVICE || (u_collar.stat_d.mode == CM_CLAIMED &&
                                                  op_i.kind inside {OP_WRITE, OP_READ,
                                                                    OP_READ_RAW, OP_FENCE}));
   m_op_open: assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -342,14 +360,16 @@ module ol_collar_order_formal
   m_op_close: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !(enqueue && op_i.kind == OP_WIN_CLOSE) || window_q);
   m_op_in_window: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enqueue && stat_o.mode == CM_SERVICE && (indexed || op_i.kind == OP_FENCE)) ||
+      !(enqueue && u_collar.stat_d.mode == CM_SERVICE && (indexed || op_i.kind == OP_FENCE)) ||
       (window_q && (op_i.kind == OP_FENCE || in_window)));
   m_ctrl_pulse: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(ctrl_i.claim) + 32'(ctrl_i.finish) + 32'(ctrl_i.release_svc) <= 1);
+      32'(ctrl_seen.claim) + 32'(ctrl_seen.finish) + 32'(ctrl_seen.release_svc) <= 1);
   m_claim_idle: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !ctrl_i.claim || (stat_o.test_idle && !window_q && pending == '0));
+      !ctrl_seen.claim || (u_collar.stat_d.test_idle && !window_q && pending == '0));
   m_finish_idle: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !ctrl_i.finish || pending == '0);
+      !ctrl_seen.finish || pending == '0);
+  l_ctrl_seen: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.ctrl_q == ctrl_seen && u_collar.ctrl_reset_q == u_check.reset_seen_q);
 
 
   // Induction invariants that tie the checker to the collar's queue
