@@ -49,6 +49,20 @@ module ol_collar_check
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
   localparam logic [COUNT_W-1:0] DEPTH = COUNT_W'(QUEUE_DEPTH);
 
+  // The collar takes its controls and the controller reset through registers of its own
+  collar_ctrl_t ctrl_seen_q;
+  logic         reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_seen_q  <= '0;
+      reset_seen_q <= 1'b0;
+    end else begin
+      ctrl_seen_q  <= ctrl_reset_i ? '0 : ctrl_i;
+      reset_seen_q <= ctrl_reset_i;
+    end
+  end
+
   // Mode and ownership
   collar_mode_e mode_q;
   collar_mode_e mode_next;
@@ -57,13 +71,13 @@ module ol_collar_check
 
   always_comb begin
     mode_next = mode_q;
-    if (mode_q == CM_SERVICE && ctrl_i.claim) begin
+    if (mode_q == CM_SERVICE && ctrl_seen_q.claim) begin
       mode_next = CM_CLAIMED;
-    end else if (mode_q == CM_CLAIMED && ctrl_i.finish) begin
+    end else if (mode_q == CM_CLAIMED && ctrl_seen_q.finish) begin
       mode_next = CM_DIRTY;
-    end else if (mode_q == CM_DIRTY && ctrl_i.claim) begin
+    end else if (mode_q == CM_DIRTY && ctrl_seen_q.claim) begin
       mode_next = CM_CLAIMED;
-    end else if (mode_q == CM_DIRTY && ctrl_i.release_svc) begin
+    end else if (mode_q == CM_DIRTY && ctrl_seen_q.release_svc) begin
       mode_next = CM_SERVICE;
     end
   end
@@ -87,7 +101,7 @@ module ol_collar_check
     end else begin
       mode_q  <= mode_next;
       owned_q <= (mode_next == CM_CLAIMED) && !(func_access && !func_we_i);
-      if (chain_update_i) begin
+      if (chain_update_i && !ctrl_reset_i) begin
         loaded_q <= 1'b1;
       end
     end
@@ -130,8 +144,8 @@ module ol_collar_check
   logic beat_fence_q;
   logic beat_read_q;
 
-  assign flush = ctrl_reset_i || ctrl_i.resync;
-  assign enqueue = op_i.valid && op_i.mask[MEM_INDEX] && !flush;
+  assign flush = reset_seen_q || ctrl_seen_q.resync;
+  assign enqueue = op_i.valid && op_i.mask[MEM_INDEX] && !flush && !ctrl_reset_i;
   assign entry_in.fence = (op_i.kind == OP_FENCE);
   assign entry_in.read = (op_i.kind == OP_READ) || (op_i.kind == OP_READ_RAW);
   assign entry_in.in_range = (op_i.index & ~ADDR_MASK) == '0;
@@ -208,17 +222,37 @@ module ol_collar_check
     end
   end
 
+  // Status leaves a register one cycle after the collar's own state
+  collar_mode_e stat_mode_q;
+  logic         stat_owned_q;
+  logic         stat_refused_q;
+  logic         stat_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_mode_q    <= CM_SERVICE;
+      stat_owned_q   <= 1'b0;
+      stat_refused_q <= 1'b0;
+      stat_idle_q    <= 1'b1;
+    end else begin
+      stat_mode_q    <= mode_q;
+      stat_owned_q   <= owned_q;
+      stat_refused_q <= refused_q;
+      stat_idle_q    <= pending_q == '0 && !beat_due_q;
+    end
+  end
+
   // Environment
   m_op_credit: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !enqueue || pending_q < DEPTH);
   m_op_kind: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !enqueue || op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW, OP_FENCE});
   m_ctrl_pulse: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(ctrl_i.claim) + 32'(ctrl_i.finish) + 32'(ctrl_i.release_svc) <= 1);
+      32'(ctrl_seen_q.claim) + 32'(ctrl_seen_q.finish) + 32'(ctrl_seen_q.release_svc) <= 1);
 
   // Ownership
-  a_mode: assert property (@(posedge clk_i) disable iff (!rst_ni) stat_o.mode == mode_q);
-  a_owned: assert property (@(posedge clk_i) disable iff (!rst_ni) stat_o.owned == owned_q);
+  a_mode: assert property (@(posedge clk_i) disable iff (!rst_ni) stat_o.mode == stat_mode_q);
+  a_owned: assert property (@(posedge clk_i) disable iff (!rst_ni) stat_o.owned == stat_owned_q);
   a_port_exclusive: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(func_access && test_access));
   a_port_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -238,7 +272,7 @@ module ol_collar_check
   a_rvalid: assert property (@(posedge clk_i) disable iff (!rst_ni) func_rvalid_o == read_xfer_q);
   a_err: assert property (@(posedge clk_i) disable iff (!rst_ni) func_err_o == refused_q);
   a_refused_flag: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stat_o.refused == refused_q);
+      stat_o.refused == stat_refused_q);
   a_rdata: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !func_rvalid_o || func_rdata_o == (read_served_q ? (mem_dout_i & DATA_MASK) : '0));
 
@@ -254,20 +288,20 @@ module ol_collar_check
   a_beat_data: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(beat_read_q && !flush) || ret_o.data == (mem_dout_i & DATA_MASK));
   a_test_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stat_o.test_idle == (pending_q == '0 && !beat_due_q));
+      stat_o.test_idle == stat_idle_q);
 
   // Progress
   a_progress: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !eligible || waited_q < DEPTH);
 
   c_claim_under_read: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      ctrl_i.claim && func_access && !func_we_i);
+      ctrl_seen_q.claim && func_access && !func_we_i);
   c_queue_full: cover property (@(posedge clk_i) disable iff (!rst_ni) pending_q == DEPTH);
   c_fence_beat: cover property (@(posedge clk_i) disable iff (!rst_ni) ret_o.fence);
   c_index_dropped: cover property (@(posedge clk_i) disable iff (!rst_ni)
       ret_o.credit && !head.fence && !head.in_range);
   c_claim_dirty: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      mode_q == CM_DIRTY && ctrl_i.claim && func_access);
+      mode_q == CM_DIRTY && ctrl_seen_q.claim && func_access);
   c_long_wait: cover property (@(posedge clk_i) disable iff (!rst_ni)
       eligible && waited_q == DEPTH - 1'b1);
 
@@ -339,5 +373,8 @@ module ol_collar_formal
       .queue_count_i(u_collar.count_q),
       .*
   );
+
+  l_ctrl_seen: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.ctrl_q == u_check.ctrl_seen_q && u_collar.ctrl_reset_q == u_check.reset_seen_q);
 
 endmodule

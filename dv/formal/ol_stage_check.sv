@@ -66,17 +66,19 @@ module ol_stage_formal
       rsp_stages: 2'(STAGES)
   };
 
-  test_op_t     op_staged;
+  collar_req_t  req_sent;
+  collar_req_t  req_staged;
   collar_ret_t  ret_collar;
   collar_ret_t  ret_staged;
-  collar_ctrl_t ctrl;
   collar_stat_t stat;
   logic         unused_outputs;
 
-  // Resync reaches the collar and both stages in the same cycle, as in the top.
+  // Resync travels to the collar beside the ops, as in the top, and clears the return stages at
+  // once.
   always_comb begin
-    ctrl = ctrl_free_i;
-    ctrl.resync = resync_i;
+    req_sent.op = op_i;
+    req_sent.ctrl = ctrl_free_i;
+    req_sent.ctrl.resync = resync_i;
   end
 
   // Reset in the first cycle
@@ -89,14 +91,14 @@ module ol_stage_formal
   m_reset_first: assume property (@(posedge clk_i) !init_q || !rst_ni);
 
   ol_stage #(
-      .WIDTH ($bits(test_op_t)),
+      .WIDTH ($bits(collar_req_t)),
       .STAGES(STAGES)
   ) u_req_stage (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(resync_i),
-      .data_i (op_i),
-      .data_o (op_staged)
+      .clear_i(1'b0),
+      .data_i (req_sent),
+      .data_o (req_staged)
   );
 
   ol_collar #(
@@ -123,9 +125,9 @@ module ol_stage_formal
       .mem_bm_o      (),
       .mem_dout_i    (mem_dout_i),
       .mem_repair_o  (),
-      .op_i          (op_staged),
+      .op_i          (req_staged.op),
       .ret_o         (ret_collar),
-      .ctrl_i        (ctrl),
+      .ctrl_i        (req_staged.ctrl),
       .stat_o        (stat),
       .chain_i       ('0),
       .chain_data_i  (1'b0),
@@ -147,14 +149,14 @@ module ol_stage_formal
   assign unused_outputs = ^{stat, ret_staged.valid, ret_staged.fence, ret_staged.data};
 
   ol_stage_check #(
-      .WIDTH ($bits(test_op_t)),
+      .WIDTH ($bits(collar_req_t)),
       .STAGES(STAGES)
   ) u_req_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(resync_i),
-      .data_i (op_i),
-      .data_o (op_staged)
+      .clear_i(1'b0),
+      .data_i (req_sent),
+      .data_o (req_staged)
   );
 
   ol_stage_check #(
@@ -184,8 +186,31 @@ module ol_stage_formal
     end
   end
 
+  // A resync lasts RESYNC_CYCLES, and the engine's first op after it leaves two cycles after its
+  // last cycle, as in the top.
+  localparam int unsigned RUN_W = $clog2(RESYNC_CYCLES + 1);
+
+  logic             resync_prev_q;
+  logic [RUN_W-1:0] resync_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_prev_q <= 1'b0;
+      resync_run_q  <= '0;
+    end else begin
+      resync_prev_q <= resync_i;
+      if (!resync_i) begin
+        resync_run_q <= '0;
+      end else if (resync_run_q != RUN_W'(RESYNC_CYCLES)) begin
+        resync_run_q <= resync_run_q + 1'b1;
+      end
+    end
+  end
+
+  m_resync_length: assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(resync_prev_q && !resync_i) || resync_run_q == RUN_W'(RESYNC_CYCLES));
   m_op_credit: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !sent || (outstanding_q < OUT_W'(QUEUE_DEPTH) && !resync_i));
+      !sent || (outstanding_q < OUT_W'(QUEUE_DEPTH) && !resync_i && !resync_prev_q));
   m_op_kind: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !sent || op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW, OP_FENCE});
 
