@@ -85,6 +85,7 @@ var
 
   -- controller and functional side
   controller_reset: boolean;
+  reset_seen_next: boolean;
   engine: engine_t;
   request: request_t;
 
@@ -270,6 +271,7 @@ begin
   spare_enable := false;
   undefine spare_row;
   controller_reset := false;
+  reset_seen_next := false;
   engine_clear();
   undefine request;
   request.valid := false;
@@ -620,6 +622,18 @@ begin
   beat := next_beat;
   credit_back := next_credit;
 
+  -- The collar registers the controller's isolation, so it flushes its queue and starts its
+  -- restore one cycle late. A head op issued meanwhile returns into reset stages.
+  if reset_seen_next then
+    reset_seen_next := false;
+    undefine queue;
+    queue_count := 0;
+    undefine step;
+    beat := BEAT_NONE;
+    credit_back := false;
+    restoring := open;
+  end;
+
   -- bounded progress
   if found & !issue then
     assert head_wait < HEAD_LIMIT "queued op waits too long";
@@ -643,19 +657,16 @@ rule "rst_ni asserts"
 ==>
 begin
   controller_reset := true;
+  reset_seen_next := true;
   undefine engine;
   engine.state := ENG_RESET;
-  undefine queue;
-  queue_count := 0;
-  undefine step;
   beat := BEAT_NONE;
   credit_back := false;
-  restoring := open;
   stall := 0;
 end;
 
 rule "rst_ni releases"
-  controller_reset
+  controller_reset & !reset_seen_next
 ==>
 begin
   controller_reset := false;

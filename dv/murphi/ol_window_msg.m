@@ -63,6 +63,7 @@ var
   collar: collar_t;
   engine: engine_t;
   controller_reset: boolean;
+  reset_unseen: boolean;
 
   -- request stages and collar queue, response stages
   request: array [0..QUEUE_DEPTH-1] of op_t;
@@ -249,6 +250,7 @@ begin
   collar_clear();
   engine_clear();
   controller_reset := false;
+  reset_unseen := false;
   undefine request;
   request_count := 0;
   undefine response;
@@ -590,20 +592,36 @@ begin
   undefine collar.step;
 end;
 
+-- The controller's reset drops the returns in flight at once. The collar sees the reset
+-- through a register of its own, so it may still issue queued ops until it flushes its queue
+-- and starts its restore, and their returns are dropped.
 rule "rst_ni asserts"
   !controller_reset & !collar.in_reset
 ==>
 begin
   cover "rst_ni during a slide" request_count > 0 & request[0].kind = OP_SLIDE & !isundefined(collar.step);
   controller_reset := true;
-  run_aborted();
+  reset_unseen := true;
+  undefine engine;
+  engine.state := ENG_RESET;
+  undefine response;
+  response_count := 0;
   update_valid := false;
   undefine update_row;
+end;
+
+rule "collar sees the controller reset"
+  reset_unseen
+==>
+begin
+  cover "collar issued between the reset and its flush" response_count > 0;
+  reset_unseen := false;
+  run_aborted();
   collar.restoring := collar.open;
 end;
 
 rule "rst_ni releases"
-  controller_reset
+  controller_reset & !reset_unseen
 ==>
 begin
   controller_reset := false;
