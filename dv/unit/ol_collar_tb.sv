@@ -287,7 +287,11 @@ module ol_collar_tb;
   endfunction
 
   // Controller side model
+  // The collar takes its controls and the controller reset into registers of its own, so the
+  // model follows them one cycle after they are driven.
   collar_mode_e tb_mode;
+  collar_ctrl_t ctrl_seen;
+  bit           reset_seen;
   bit           tb_loaded;
   bit           traffic_on;
   int unsigned  load_pct;
@@ -466,7 +470,7 @@ module ol_collar_tb;
       end
 
       // Return path at the collar and at the engine
-      if ((ctrl_reset || ctrl.resync) && (sel.ret_collar.credit || sel.ret_collar.valid)) begin
+      if ((reset_seen || ctrl_seen.resync) && (sel.ret_collar.credit || sel.ret_collar.valid)) begin
         fail("credit or beat while the controller is in reset or resynchronizes");
       end
       if (sel.stat.test_idle && sel.stat.window_open) begin
@@ -498,20 +502,22 @@ module ol_collar_tb;
       end
 
       // Mode and repair, as the controller drives them
-      if (chain_update) begin
+      if (chain_update && !ctrl_reset) begin
         tb_loaded = 1'b1;
       end
       unique case (tb_mode)
-        CM_SERVICE: if (ctrl.claim) tb_mode = CM_CLAIMED;
-        CM_CLAIMED: if (ctrl.finish) tb_mode = CM_DIRTY;
+        CM_SERVICE: if (ctrl_seen.claim) tb_mode = CM_CLAIMED;
+        CM_CLAIMED: if (ctrl_seen.finish) tb_mode = CM_DIRTY;
         default: begin
-          if (ctrl.claim) begin
+          if (ctrl_seen.claim) begin
             tb_mode = CM_CLAIMED;
-          end else if (ctrl.release_svc) begin
+          end else if (ctrl_seen.release_svc) begin
             tb_mode = CM_SERVICE;
           end
         end
       endcase
+      ctrl_seen = ctrl_reset ? '0 : ctrl;
+      reset_seen = ctrl_reset;
     end
   end
 
@@ -665,6 +671,8 @@ module ol_collar_tb;
     ctrl.resync = 1'b1;
     repeat (RESYNC_CYCLES) @(negedge clk);
     ctrl.resync = 1'b0;
+    // The collar's flush ends a cycle later, as the engine's first op does in the top
+    @(negedge clk);
     credits = QUEUE_DEPTH;
     expect_q.delete();
   endtask
@@ -684,10 +692,13 @@ module ol_collar_tb;
     chain_ctrl.capture = 1'b1;
     @(negedge clk);
     chain_ctrl.capture = 1'b0;
-    for (int unsigned k = 0; k < REPAIR_SEG_W; k++) begin
-      captured[k] = sel_chain_out;
+    // One shift more than the segment has bits, for the collar's chain input flop
+    for (int unsigned k = 0; k <= REPAIR_SEG_W; k++) begin
+      if (k < REPAIR_SEG_W) begin
+        captured[k] = sel_chain_out;
+      end
       chain_ctrl.shift = 1'b1;
-      chain_in = value[k];
+      chain_in = (k < REPAIR_SEG_W) ? value[k] : 1'b0;
       // The rotation is slow next to the traffic, as with sixteen collars on the chain.
       @(negedge clk);
       chain_ctrl.shift = 1'b0;
@@ -760,6 +771,7 @@ module ol_collar_tb;
     tb_loaded = 1'b0;
     tb_repair = '0;
     tb_mode = CM_SERVICE;
+    ctrl_seen = '0;
     span_valid = 1'b0;
     expect_q.delete();
     @(posedge clk);
@@ -1029,6 +1041,8 @@ module ol_collar_tb;
     ctrl_reset = 1'b0;
     engine_op = '0;
     ctrl = '0;
+    ctrl_seen = '0;
+    reset_seen = 1'b0;
     chain_update = 1'b0;
     chain_ctrl = '0;
     chain_in = 1'b0;
