@@ -223,8 +223,9 @@ After a controller reset no count runs, and the view holds its reset value until
 every collar has come through, ``S+1`` cycles after the controller's release. A view-valid flag
 (``view_valid``) rises ``MAX_STAGES + 2`` (4) cycles after the release, for every memory. Until
 it does, ``mem_state_q`` holds its reset value, ``need_boot`` and with it the boot-pending bit of
-``STATUS`` are masked, and ``ol_repair`` latches a software request (showing busy) and decides it
-only once the view is valid. The resynchronization is eight cycles long, so no run, boot load or
+``STATUS`` are masked, ``ol_repair`` latches a software request (showing busy) and decides it
+only once the view is valid, and a ``RELEASE`` waits in ``release_wait_q`` until then, so a dirty
+memory released by the first access after the reset is not taken for one in service. The resynchronization is eight cycles long, so no run, boot load or
 walk is affected.
 
 ``stat_q`` is a register in the collar. It holds ``mode``, ``owned``, ``test_idle``,

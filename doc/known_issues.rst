@@ -32,6 +32,16 @@ Features not yet built
        ``rtl/ol_sched_results.sv`` and ``rtl/ol_tap.sv``, mostly because the in-field,
        soft-repair, retention and soak runs are among those that did not pass. The chain bench
        is left out of the coverage build, because Verilator's C++ for it does not compile.
+   * - Tests of the registered collar interface
+     - Not yet written. The design review cases CI-1 to CI-6 need a ``SW_REPAIR`` to a dirty
+       memory as the first access after ``rst_ni`` (busy, then done), ``MEM_STATUS`` over two
+       production batches in a row on one memory (claimed shown before offline), a functional
+       read refused just before ``mem_rst_ni`` (its ``REFUSED`` bit set), a ``RELEASE`` in the
+       last access before ``rst_ni`` (service after the reset), a ``RELEASE`` during a collar
+       reset (no release reaches the collar) and a row repair started just before
+       ``mem_rst_ni`` (``func_ready_o`` within the 2,048-cycle bound). The design notes' own
+       list adds a claim in flight at ``rst_ni``, a ``RELEASE`` followed at once by
+       ``SW_REPAIR`` target 3 and the absence of a second boot load.
 
 Weaknesses
 ----------
