@@ -277,7 +277,8 @@ rises. This holds also when a memory is claimed again right after its last batch
 always shown before offline. After ``mem_rst_ni`` falls, the memory shows repairing from the
 fifth cycle on, whatever the controller had sent to the collar just before. After ``rst_ni`` the controller needs four cycles after the release
 of its internal reset to read the collars' state, and until then ``MEM_STATUS`` shows 0 for
-every memory and the boot-pending bit of ``STATUS`` is clear. Where more than one row applies,
+every memory and the boot-pending bit of ``STATUS`` is clear. A ``RELEASE`` written in those
+cycles takes effect ``R + 3`` cycles after the fourth. Where more than one row applies,
 the first one in the table is shown.
 
 .. list-table::
