@@ -1547,7 +1547,7 @@ fixed.
      - 16
      - Nine memories of 256 to 1,024 words with 0 to 2 stages each way in one batch, within 10
        times the largest size plus 64 cycles.
-     - passing (10,265 of 10,304 cycles)
+     - passing (10,263 of 10,304 cycles)
    * - ``budget_skip``
      - 16
      - Random weights and budget: a memory over the budget is skipped and sees no test
@@ -1709,7 +1709,7 @@ fixed.
      - 1, 16
      - March C- on memory 0 alone within 41,024 cycles from the ``CMD`` access cycle to the
        first cycle of ``irq_done_o``. The run prints ``MEASURED offline_cm_cycles=N``.
-     - passing (40,984 cycles)
+     - passing (40,983 cycles)
    * - ``infield_cm_time``
      - 1, 16
      - In-field March C- over memory 0 alone in the in-field group under 50% random load, within
@@ -1717,7 +1717,7 @@ fixed.
        request waits more than four cycles, and exactly one save and one restore per word plus
        80 operations per window reach the macro. The run prints ``MEASURED
        infield_cm_cycles=N max_wait=W``.
-     - passing (185,286 cycles at 1 and 185,369 at 16, longest wait 2)
+     - passing (186,391 cycles at 1 and 186,478 at 16, longest wait 1)
    * - ``infield_fault``
      - 1, 16
      - The ``sa0`` list with traffic on every word of memory 0 but the faulty one, random
