@@ -101,6 +101,11 @@ Failing tests
 
 No test of the list is marked ``known`` at present.
 
+``make model`` fails on ``ol_window_msg``, which hit its 300-second limit with one state left in
+its queue and no error found, after the step "collar sees the controller reset" was split from
+the controller's reset. The run had 2,490,000 states explored on a machine with a load average
+near 100, and has not been rerun on an idle machine. ``ol_collar_pipe`` passes in 247 seconds.
+
 Mutants not yet caught
 ----------------------
 
