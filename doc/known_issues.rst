@@ -54,9 +54,12 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The multi-bit TCK-to-core crossing relies on its handshake
-     - The timing constraints give the crossing's data no maximum-delay bound, because the clock
-       groups are asynchronous.
+   * - The TAP crossing is checked by static timing and simulation only
+     - The access word and the returned data are bounded to one core clock period in the timing
+       constraints, and the bound is met in synthesis and at both layout corners, but no
+       structural crossing check is run. That the handshake holds the data steady while it is
+       sampled is checked only by the TAP's assertions in simulation, and the bound leaves the
+       two clock trees' latencies out.
    * - The proved restore bound is looser than the steal rule gives
      - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
        window, where reasoning over the steal rule gives 2 and 24. The tighter bound needs an
@@ -75,17 +78,26 @@ Weaknesses
      - Memories with coupling, decoder or retention faults never run in-field, MISR is never
        combined with BIRA or fail logging, and soft repair and software repair in service are
        not drawn.
-   * - Functional writes to faulty words are not exercised during in-field repairs
-     - The soft repair and window tests keep random writes off every word that holds a fault or
-       may be moved by a repair while a run is active, so that the reference model's values stay
-       exact. Reads of those words are checked, and writes to them happen only between runs.
-       Reads of words on retention cells are not compared in ``infield_retention_select``,
-       because the macro model lets them decay with time and the reference model only at a
-       pause.
-   * - The layout covers one memory
-     - ``make pnr`` lays out memory 0 of the mixed geometry (4,096 words of 32 bits, two request
-       and two return stages) in two SRAM macros. Collars with no request or return stage, the
-       other geometries and the sixteen-memory build are timed only by ``make synth``.
+   * - Functional writes to faulty words are not exercised in software repair and window corner
+       tests
+     - The soft repair tests have followed variants (``*_writes`` and
+       ``infield_repair_write_sweep``) whose random writes reach every word. The software repair
+       tests in service (``sw_repair_in_service``, ``sw_repair_live_window``), the abort and
+       reset tests around a window and the collar's unit test ``soft_walk`` still keep writes off
+       the words that hold a fault or that a repair may move. The model can follow a software
+       request (``olm_live_sw_repair``), but no test uses it yet.
+   * - The followed walks take the interleaving from the pins
+     - The model applies functional and test operations in the order the macro pins show them.
+       That order is free by the specification, and the model checks each test operation against
+       its own sequence, but a collar that served a functional access at the wrong moment and
+       showed it consistently at the pins would be followed rather than caught. The shadow and
+       redirect checks of the functional monitor still apply.
+   * - The layout covers two memories
+     - ``make pnr`` lays out memories 0 and 1 of the mixed geometry, 4,096 words of 32 bits with
+       two stages each way in two SRAM macros and 256 words of 8 bits with no stage in one.
+       Collars with one stage, the other geometries and the sixteen-memory build are timed only
+       by ``make synth``, whose estimate of the layout leaves the sixteen-memory build 0.01 ns of
+       slack on its worst path (into ``mem_din_o`` of memory 4, which has no request stage).
    * - The equivalence check of the layout does not look at glitches or crossings
      - It runs with two clocks, so glitches on clocks and resets and the crossings between
        ``clk_i`` and ``tck_i`` are not checked by it.
