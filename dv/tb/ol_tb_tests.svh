@@ -1514,6 +1514,9 @@ task automatic test_dirty_after_run();
   tb_check(!err, "functional write to a dirty memory refused");
   traffic[m].access(1'b0, addr, 0, 0, err, rdata);
   tb_check(err && rdata == 0, "functional read of a dirty memory not refused");
+  // REFUSED is set S+3 cycles after func_err_o, and the read's access cycle comes three cycles
+  // after the response, so we wait S cycles and no more.
+  wait_cycles(mem_rsp_stages(m));
   reg_read(ra("REFUSED"), refused);
   tb_check(refused[m], "REFUSED bit not set by a refused read");
   reg_write(ra("REFUSED"), 1 << m);
