@@ -21,6 +21,11 @@ function automatic int mem_addr_bits(int m);
   return int'(GEOM[m].addr_bits);
 endfunction
 
+function automatic int mem_req_stages(int m);
+  /*verilator no_inline_task*/
+  return int'(GEOM[m].req_stages);
+endfunction
+
 function automatic int mem_rsp_stages(int m);
   /*verilator no_inline_task*/
   return int'(GEOM[m].rsp_stages);

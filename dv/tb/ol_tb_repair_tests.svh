@@ -1505,6 +1505,7 @@ endtask
 task automatic test_sw_repair_release_busy();
   int m;
   int addr;
+  longint release_cycle;
   bit err;
   longint unsigned rdata;
   longint unsigned data;
@@ -1529,13 +1530,17 @@ task automatic test_sw_repair_release_busy();
 
   // the row now reads the array, so software writes it again
   release_mems(1 << m);
+  release_cycle = apb.last_cycle;
   addr = 12'h010 << mem_col_bits(m);
   data = random_word(mem_width(m));
   traffic[m].access(1'b1, addr, data, width_mask(mem_width(m)), err, rdata);
   tb_check(!err, "write after RELEASE refused");
+  // Reads are served from the R+3-th cycle after the RELEASE access. A read queued at an edge
+  // may still go out in that same cycle, so we queue it one cycle after the earliest one.
+  while (cycle_now() < release_cycle + mem_req_stages(m) + 2) @(tb_cb);
   traffic[m].access(1'b0, addr, 0, 0, err, rdata);
-  tb_check(!err && rdata == data, $sformatf("read of 0x%0h gave 0x%0h, wrote 0x%0h", addr, rdata,
-                                            data));
+  tb_check(!err && rdata == data, $sformatf("read of 0x%0h gave 0x%0h (error %0d), wrote 0x%0h",
+                                            addr, rdata, err, data));
   stop_traffic();
 endtask
 
