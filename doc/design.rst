@@ -325,7 +325,11 @@ fail has reached ``ol_diag`` once it is seen.
 
 ``ol_diag`` keeps a first-fail record per memory, cleared at ``run_start_i`` (every batch) for
 the memories in ``run_mask_i``, and the first failing memory of the run, cleared at
-``run_begin_i`` (the first batch only). With ``log_en_i`` it pushes one fail FIFO entry per
+``run_begin_i`` (the first batch only). A compare reaches ``ol_diag`` ``R + S`` cycles after its
+op left the engine, so the first failing memory is chosen from fail flags that are delayed by
+``4 - R - S`` cycles each. The fails of one op then arrive in one cycle, where the lowest index
+wins. Without the delay, memory 1 (no stages) failing on the same op as memory 0 (four stages)
+would be taken as first, four cycles ahead of memory 0. With ``log_en_i`` it pushes one fail FIFO entry per
 failing compare. The scheduler empties the FIFO with ``fifo_clear_i`` at the start of a
 production run with fail logging, so entries of earlier batches wait for software. The
 expectation queue and the fail FIFO are both ``ol_fifo``, a queue of flops that a clear empties

@@ -305,8 +305,9 @@ Registered collar interface
 A fourth reading covered the plan for the registered controller-to-collar interface, in which
 every control, status bit and chain strobe between the controller and a collar passes through
 flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
-was before the change, and added the cases CI-1 to CI-6. ``R`` and ``S`` are the request and
-return stages of the memory, and memory 0 of the default build has two of each.
+was before the change, and added the cases CI-1 to CI-6. CI-7 comes from a failing run of the
+test list on the changed RTL. ``R`` and ``S`` are the request and return stages of the memory,
+and memory 0 of the default build has two of each.
 
 .. list-table::
    :header-rows: 1
@@ -380,3 +381,16 @@ return stages of the memory, and memory 0 of the default build has two of each.
      - The design notes give the corrected count. The bound still holds with about 400 cycles
        to spare.
      - the reload bound test; not yet written: a row repair started just before ``mem_rst_ni``
+   * - CI-7
+     - An offline run of a batch with memories 7 (``R + S = 3``) and 11 (``R + S = 2``) fails on
+       both at element 2, index 0xFF, step 0. The compare of memory 11 comes one cycle earlier,
+       so ``STATUS`` gives memory 11 as the first failing memory where the specification asks for
+       the lower index on a tie. Any two memories whose stage paths differ by more than the
+       distance between their failing ops are put in the wrong order in the same way. The stages
+       are not new, but the soak test found the case only on this branch (``soak``, sixteen
+       memories, seed 8).
+     - medium
+     - ``ol_diag`` delays each memory's fail flag by ``4 - R - S`` cycles before it picks the
+       first failing memory, so the fails of one op arrive together. The records and the fail
+       FIFO keep the undelayed compares.
+     - ``first_fail_tie``

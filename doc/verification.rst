@@ -1587,6 +1587,13 @@ fixed.
      - ``mixed.faults`` on eight memories in one batch, then the same group with logging, one
        memory per batch. First failing memory over the batches.
      - passing
+   * - ``first_fail_tie``
+     - 16
+     - ``first_fail_tie.faults`` with March C- on memories 0 and 1 in one batch, which fail on
+       the same op, then on memories 0 and 13, where memory 13 fails two ops later. Memory 0 has
+       four stages and the others none. The first failing memory is 0 in both runs, as the model
+       gives.
+     - passing
    * - ``ucode_rwr_wdf``
      - 1, 16
      - March C- misses the w1 write disturb of ``cfwd_w1``. A RAM program with

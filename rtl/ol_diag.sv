@@ -1,7 +1,8 @@
 // Fail records and the fail FIFO
 //
 // Each memory keeps the first failing compare of its run, and the lowest-numbered memory to
-// fail first is remembered across the batch. In logging runs every failing compare is also
+// fail first is remembered across the batch. The fail flags that pick this memory are delayed
+// to the deepest stage path first, so that they arrive in the order the engine issued the ops. In logging runs every failing compare is also
 // pushed into a small FIFO that software drains through the register file. The engine reserves
 // a FIFO entry for every compared read it issues, so a push never meets a full FIFO.
 
@@ -10,7 +11,8 @@
 module ol_diag
   import ol_pkg::*;
 #(
-    parameter int unsigned NUM_MEMS = MAX_MEMS
+    parameter int unsigned NUM_MEMS = MAX_MEMS,
+    parameter geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -76,6 +78,37 @@ module ol_diag
     end
   end
 
+  // Fail flags in issue order
+  // A compare comes R+S cycles after its op left the engine, so the same op fails later on a
+  // memory with more stages. Each flag is delayed to the deepest path, and the fails of one op
+  // then fall in one cycle, where the lowest index wins the tie.
+  localparam int unsigned PATH_MAX = 2 * MAX_STAGES;
+
+  logic [MAX_MEMS-1:0] fail_ordered;
+
+  for (genvar mem = 0; mem < MAX_MEMS; mem++) begin : g_order
+    localparam int unsigned ALIGN =
+        PATH_MAX - int'(GEOM[mem].req_stages) - int'(GEOM[mem].rsp_stages);
+
+    if (mem >= NUM_MEMS || ALIGN == 0) begin : g_direct
+      assign fail_ordered[mem] = cmp_fail[mem];
+    end else begin : g_delay
+      logic [ALIGN-1:0] delay_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          delay_q <= '0;
+        end else if (run_begin_i) begin
+          delay_q <= '0;
+        end else begin
+          delay_q <= ALIGN'({delay_q, cmp_fail[mem]});
+        end
+      end
+
+      assign fail_ordered[mem] = delay_q[ALIGN-1];
+    end
+  end
+
   // First failing memory
   logic                 first_mem_valid_q;
   logic [MEM_IDX_W-1:0] first_mem_q;
@@ -84,7 +117,7 @@ module ol_diag
   always_comb begin
     lowest_fail = '0;
     for (int mem = MAX_MEMS - 1; mem >= 0; mem--) begin
-      if (cmp_fail[mem]) begin
+      if (fail_ordered[mem]) begin
         lowest_fail = MEM_IDX_W'(mem);
       end
     end
@@ -97,7 +130,7 @@ module ol_diag
     end else if (run_begin_i) begin
       first_mem_valid_q <= 1'b0;
       first_mem_q <= '0;
-    end else if (!first_mem_valid_q && |cmp_fail) begin
+    end else if (!first_mem_valid_q && |fail_ordered) begin
       first_mem_valid_q <= 1'b1;
       first_mem_q <= lowest_fail;
     end
@@ -186,6 +219,6 @@ module ol_diag
   `OL_COVER(c_fifo_full, fifo_full, clk_i, rst_ni)
   `OL_COVER(c_push_pop, push && pop, clk_i, rst_ni)
   `OL_COVER(c_pop_empty, fifo_pop_i && fifo_empty, clk_i, rst_ni)
-  `OL_COVER(c_two_first, $countones(cmp_fail) > 1 && !first_mem_valid_q, clk_i, rst_ni)
+  `OL_COVER(c_two_first, $countones(fail_ordered) > 1 && !first_mem_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -666,7 +666,8 @@ module ol_mbist
 
   // Fail records and the fail FIFO
   ol_diag #(
-    .NUM_MEMS (NUM_MEMS)
+    .NUM_MEMS (NUM_MEMS),
+    .GEOM     (GEOM)
   ) u_diag (
     .clk_i             (clk_i),
     .rst_ni            (ctrl_rst_n),

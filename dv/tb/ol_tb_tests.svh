@@ -225,6 +225,34 @@ task automatic test_fault_multi();
   run_prod(1, CMD_LOG);
 endtask
 
+// The first failing memory when the same op, or an op just after it, fails on a memory whose
+// stage path is shorter and whose index is higher
+task automatic test_first_fail_tie();
+  bring_up();
+  load_faults(case_path("first_fail_tie"));
+  for (int m = 0; m < NUM_MEMS; m++) set_mem_cfg(m, 1, 0);
+  set_alg(ALG_ROM, 0, 0);
+  set_mode(0);
+
+  // a tie at index 0
+  set_mem_cfg(0, 1, 1);
+  set_mem_cfg(1, 1, 1);
+  commit_idle();
+  run_prod(1);
+  tb_check(run_batches.size() == 1 && expect_first_mem == 0,
+           "model does not put memories 0 and 1 in one batch with memory 0 first");
+  release_mems(3);
+
+  // memory 13 fails two ops after memory 0
+  set_mem_cfg(1, 1, 0);
+  set_mem_cfg(13, 1, 1);
+  commit_idle();
+  run_prod(1);
+  tb_check(run_batches.size() == 1 && expect_first_mem == 0,
+           "model does not put memories 0 and 13 in one batch with memory 0 first");
+  release_mems(1 | (1 << 13));
+endtask
+
 // Write disturb and read-write-read
 task automatic test_ucode_rwr_wdf();
   bring_up();
@@ -1961,6 +1989,7 @@ task automatic run_test(string name);
     "march_cm_basic": test_march_cm_basic();
     "march_cm_each_geometry": test_march_cm_each_geometry();
     "fault_multi": test_fault_multi();
+    "first_fail_tie": test_first_fail_tie();
     "ucode_rwr_wdf": test_ucode_rwr_wdf();
     "either_order": test_either_order();
     "addr_modes": test_addr_modes();
