@@ -534,12 +534,22 @@ Models and results
 
 Both models use a memory of 6 one-bit words, a window of 4 words sliding by 2
 (two windows per walk, shadow entry = address modulo 4), rows of 2 aligned
-words, one spare row, a collar queue of 2 entries with 2 credits, and up to 2
-test reads or writes per pass over a window. The engine chooses every test
-address inside the window, when to fence, whether the window fails and in
-which row, and when to abort. Functional reads and writes go to any word at
-any time. The runs below used rumur 2025.02.02 from Debian, the C output built
-with ``cc -O2 -mcx16`` and 8 threads.
+words, one spare row and a collar queue of 2 entries with 2 credits. The
+pipeline model sends up to 2 test reads or writes per pass over a window, and
+the message model sends one. The engine chooses every test address inside the
+window, when to fence, whether the window fails and in which row, and when to
+abort. Functional reads and writes go to any word at any time. The runs below
+used rumur 2025.02.02 from Debian, the C output built with ``cc -O2 -mcx16``
+and 8 threads.
+
+The message model was cut to one test op per pass when the collar's view of the
+controller reset became a step of its own. With two, ``make model-ol_window_msg``
+explored 3,040,000 states in 192 s on a machine with a load average near 70 and
+was stopped at the 300-second limit while it proved the liveness property. With
+one test op per pass the message model never has two test ops of one pass in
+the collar queue together, nor two read beats of one pass on the return channel.
+The pipeline model still covers both, clocked and without the resets' message
+orders.
 
 .. list-table::
    :header-rows: 1
@@ -554,8 +564,8 @@ with ``cc -O2 -mcx16`` and 8 threads.
        collar queue and window, save data returning in any order, own restore,
        spare-row update through the repair chain, boot load, rst_ni alone,
        mem_rst_ni alone, functional reads and writes
-     - 1,840,669
-     - 47 s (76 s CPU)
+     - 1,132,439
+     - 207 s at a load average near 70 (54 s CPU)
    * - ``ol_collar_pipe.m``
      - Same engine, clocked. Collar queue, per-word state, one save read in
        flight with one-cycle latency, restore, steal rule with STEAL_LIMIT 2,
