@@ -32,6 +32,16 @@ Features not yet built
        ``rtl/ol_sched_results.sv`` and ``rtl/ol_tap.sv``, mostly because the in-field,
        soft-repair, retention and soak runs are among those that did not pass. The chain bench
        is left out of the coverage build, because Verilator's C++ for it does not compile.
+   * - Tests of the registered collar interface
+     - Not yet written. The design review cases CI-1 to CI-6 need a ``SW_REPAIR`` to a dirty
+       memory as the first access after ``rst_ni`` (busy, then done), ``MEM_STATUS`` over two
+       production batches in a row on one memory (claimed shown before offline), a functional
+       read refused just before ``mem_rst_ni`` (its ``REFUSED`` bit set), a ``RELEASE`` in the
+       last access before ``rst_ni`` (service after the reset), a ``RELEASE`` during a collar
+       reset (no release reaches the collar) and a row repair started just before
+       ``mem_rst_ni`` (``func_ready_o`` within the 2,048-cycle bound). The design notes' own
+       list adds a claim in flight at ``rst_ni``, a ``RELEASE`` followed at once by
+       ``SW_REPAIR`` target 3 and the absence of a second boot load.
 
 Weaknesses
 ----------
@@ -94,6 +104,15 @@ Weaknesses
        its own sequence, but a collar that served a functional access at the wrong moment and
        showed it consistently at the pins would be followed rather than caught. The shadow and
        redirect checks of the functional monitor still apply.
+   * - The message model sends one test op per pass
+     - With two, ``ol_window_msg`` ran past the 300-second limit of ``make model``. What the cut
+       leaves out is listed in the verification document, section "Models and results".
+   * - The functional monitor allows refused reads for eight cycles after ``RELEASE``
+     - The interface specification now returns a dirty memory to service ``R + 3`` cycles after
+       the access cycle, at most five, but the monitor still takes refusals in the eight cycles
+       after the ``RELEASE`` write completes. A collar that served reads a few cycles late would
+       pass the random traffic and be caught only by a directed read such as the one in
+       ``sw_repair_release_busy``.
    * - The layout covers two memories
      - ``make pnr`` lays out memories 0 and 1 of the mixed geometry, 4,096 words of 32 bits with
        two stages each way in two SRAM macros and 256 words of 8 bits with no stage in one.

@@ -570,12 +570,22 @@ Models and results
 
 Both models use a memory of 6 one-bit words, a window of 4 words sliding by 2
 (two windows per walk, shadow entry = address modulo 4), rows of 2 aligned
-words, one spare row, a collar queue of 2 entries with 2 credits, and up to 2
-test reads or writes per pass over a window. The engine chooses every test
-address inside the window, when to fence, whether the window fails and in
-which row, and when to abort. Functional reads and writes go to any word at
-any time. The runs below used rumur 2025.02.02 from Debian, the C output built
-with ``cc -O2 -mcx16`` and 8 threads.
+words, one spare row and a collar queue of 2 entries with 2 credits. The
+pipeline model sends up to 2 test reads or writes per pass over a window, and
+the message model sends one. The engine chooses every test address inside the
+window, when to fence, whether the window fails and in which row, and when to
+abort. Functional reads and writes go to any word at any time. The runs below
+used rumur 2025.02.02 from Debian, the C output built with ``cc -O2 -mcx16``
+and 8 threads.
+
+The message model was cut to one test op per pass when the collar's view of the
+controller reset became a step of its own. With two, ``make model-ol_window_msg``
+explored 3,040,000 states in 192 s on a machine with a load average near 70 and
+was stopped at the 300-second limit while it proved the liveness property. With
+one test op per pass the message model never has two test ops of one pass in
+the collar queue together, nor two read beats of one pass on the return channel.
+The pipeline model still covers both, clocked and without the resets' message
+orders.
 
 .. list-table::
    :header-rows: 1
@@ -590,8 +600,8 @@ with ``cc -O2 -mcx16`` and 8 threads.
        collar queue and window, save data returning in any order, own restore,
        spare-row update through the repair chain, boot load, rst_ni alone,
        mem_rst_ni alone, functional reads and writes
-     - 1,840,669
-     - 47 s (76 s CPU)
+     - 1,132,439
+     - 207 s at a load average near 70 (54 s CPU)
    * - ``ol_collar_pipe.m``
      - Same engine, clocked. Collar queue, per-word state, one save read in
        flight with one-cycle latency, restore, steal rule with STEAL_LIMIT 2,
@@ -1654,6 +1664,13 @@ fixed.
      - ``mixed.faults`` on eight memories in one batch, then the same group with logging, one
        memory per batch. First failing memory over the batches.
      - passing
+   * - ``first_fail_tie``
+     - 16
+     - ``first_fail_tie.faults`` with March C- on memories 0 and 1 in one batch, which fail on
+       the same op, then on memories 0 and 13, where memory 13 fails two ops later. Memory 0 has
+       four stages and the others none. The first failing memory is 0 in both runs, as the model
+       gives.
+     - passing
    * - ``ucode_rwr_wdf``
      - 1, 16
      - March C- misses the w1 write disturb of ``cfwd_w1``. A RAM program with
@@ -1678,7 +1695,7 @@ fixed.
      - 16
      - Nine memories of 256 to 1,024 words with 0 to 2 stages each way in one batch, within 10
        times the largest size plus 64 cycles.
-     - passing (10,265 of 10,304 cycles)
+     - passing (10,263 of 10,304 cycles)
    * - ``budget_skip``
      - 16
      - Random weights and budget: a memory over the budget is skipped and sees no test
@@ -1840,7 +1857,7 @@ fixed.
      - 1, 16
      - March C- on memory 0 alone within 41,024 cycles from the ``CMD`` access cycle to the
        first cycle of ``irq_done_o``. The run prints ``MEASURED offline_cm_cycles=N``.
-     - passing (40,984 cycles)
+     - passing (40,983 cycles)
    * - ``infield_cm_time``
      - 1, 16
      - In-field March C- over memory 0 alone in the in-field group under 50% random load, within
@@ -1848,7 +1865,7 @@ fixed.
        request waits more than four cycles, and exactly one save and one restore per word plus
        80 operations per window reach the macro. The run prints ``MEASURED
        infield_cm_cycles=N max_wait=W``.
-     - passing (185,286 cycles at 1 and 185,369 at 16, longest wait 2)
+     - passing (186,391 cycles at 1 and 186,478 at 16, longest wait 1)
    * - ``infield_fault``
      - 1, 16
      - The ``sa0`` list with traffic on every word of memory 0 but the faulty one, random
