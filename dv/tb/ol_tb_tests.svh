@@ -1998,6 +1998,7 @@ task automatic run_test(string name);
         test_fault(name.substr(6, name.len() - 1));
       else if (name.len() > 8 && name.substr(0, 7) == "infield_") run_infield_test(name);
       else if (is_extra_test(name)) run_extra_test(name);
+      else if (is_collar_if_test(name)) run_collar_if_test(name);
       else tb_fail($sformatf("no test named %s", name));
     end
   endcase
