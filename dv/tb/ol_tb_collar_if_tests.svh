@@ -179,6 +179,7 @@ task automatic check_load(longint from, longint to, int mask, string what);
   /*verilator no_inline_task*/
   int seen[int];
   int requests;
+  string wrong;
   requests = 0;
   foreach (fuse_request_cycles[i]) begin
     if (fuse_request_cycles[i] < from || fuse_request_cycles[i] > to) continue;
@@ -186,15 +187,18 @@ task automatic check_load(longint from, longint to, int mask, string what);
     if (seen.exists(fuse_request_addrs[i])) seen[fuse_request_addrs[i]]++;
     else seen[fuse_request_addrs[i]] = 1;
   end
+  wrong = "";
   for (int m = 0; m < NUM_MEMS; m++)
     for (int w = 2 * m; w <= 2 * m + 1; w++) begin
       int expected;
       expected = ((mask >> m) & 1) ? 1 : 0;
       if ((seen.exists(w) ? seen[w] : 0) != expected)
-        tb_fail($sformatf("%s: fuse word %0d requested %0d times, expected %0d", what, w,
-                          seen.exists(w) ? seen[w] : 0, expected));
+        wrong = {wrong, $sformatf(" %0d:%0d", w, seen.exists(w) ? seen[w] : 0)};
     end
   $display("%s: %0d fuse requests in cycles %0d to %0d", what, requests, from, to);
+  if (wrong != "")
+    tb_fail($sformatf("%s: fuse words requested other than once for memories 0x%0h (word:count)%s",
+                      what, mask, wrong));
 endtask
 
 //-------------------------------------------------------------------------------------------------
@@ -908,6 +912,7 @@ task automatic test_collar_if_row_repair_memrst();
   foreach (mems[i]) begin
     int m;
     int span;
+    int update;
     int offsets[$];
     int in_open;
     int later;
@@ -927,6 +932,8 @@ task automatic test_collar_if_row_repair_memrst();
     poll_swrep_while_busy(6000);
     bus_end();
     span = int'(accesses[$].cycle - written);
+    update = (port_logs[m].repair_changes.size() > 0) ?
+             int'(port_logs[m].repair_changes[$] - written) : 0;
     tb_check(swrep_of(last_read()) == SWREP_DONE,
              $sformatf("%s: undisturbed row repair ended with code %0d", stages_text(m),
                        swrep_of(last_read())));
@@ -934,10 +941,13 @@ task automatic test_collar_if_row_repair_memrst();
     tb_check(olm_sw_repair_free(m, 3) == 1, "model does not take entry 1");
     load_model_repair(m);
     check_repair_outputs(m, "after the undisturbed row repair");
-    $display("%s: undisturbed row repair done %0d cycles after the write", stages_text(m), span);
+    $display("%s: undisturbed row repair updated the outputs %0d and was done %0d cycles after the write",
+             stages_text(m), update, span);
+    tb_check(update > 12, "no update of the repair outputs in the undisturbed request");
 
+    // spread up to the update, so the request is still busy when the reset falls
     for (int k = 0; k <= 12; k++) offsets.push_back(k);
-    for (int j = 1; j <= 5; j++) offsets.push_back((span * j) / 6);
+    for (int j = 1; j <= 5; j++) offsets.push_back((update * j) / 6);
     foreach (offsets[o]) begin
       longint fall;
       longint rise;
@@ -954,7 +964,10 @@ task automatic test_collar_if_row_repair_memrst();
       repair[m] = fuse[m];
       model_repair(m);
       clear_irq();
-      wait_cycles(20);
+
+      // func_ready_o may drop in the repair window, so the window waits until the check that
+      // it stays high after the reload is over
+      wait_cycles(100);
       port_logs[m].clear();
 
       sw_repair(m, SWREP_ROW_ANY, 1'b1, 7 + (o % 5));
@@ -1007,8 +1020,10 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // A claim in flight when rst_ni falls
 
+// The scan of the chain after a controller reset delays a run start, so it is waited out
 task automatic configure_claim(int m, int other);
   /*verilator no_inline_task*/
+  wait_cycles(1500);
   reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
   for (int k = 0; k < NUM_MEMS; k++) set_mem_cfg(k, 2, (k == m || k == other) ? 1 : 0);
   set_budget(3);
@@ -1056,8 +1071,6 @@ task automatic test_collar_if_claim_at_rst();
       bit err;
       longint unsigned rdata;
       string what;
-      // the scan of the chain after the last controller reset delays any run start
-      wait_cycles(1500);
       configure_claim(m, other);
       foreach (port_logs[k]) port_logs[k].clear();
       clear_irq();
