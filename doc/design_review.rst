@@ -328,7 +328,7 @@ return stages of the memory, and memory 0 of the default build has two of each.
        ``ol_repair`` holds a software request as busy and decides it once the view is valid,
        ``MEM_STATUS`` holds its reset value and the boot-pending bit is masked. The interface
        specification gives the four cycles.
-     - not yet written: ``SW_REPAIR`` to a dirty memory as the first access after ``rst_ni``
+     - ``collar_if_sw_repair_after_rst``
    * - CI-2
      - A second production ``CMD`` for memory 0's group waits while a batch runs. The next batch
        claims memory 0 four cycles after the finish, while the view still shows the old claim as
@@ -337,7 +337,7 @@ return stages of the memory, and memory 0 of the default build has two of each.
      - medium
      - The view's ``owned`` reads as 0 while a settle count runs, so offline is shown only once
        the view shows the new claim's ownership, ``R + S + 4`` cycles after claimed.
-     - not yet written: ``MEM_STATUS`` over two batches in a row on one memory
+     - ``collar_if_status_two_batches``
    * - CI-3
      - The plan cleared the status stages on ``mem_iso`` but left the view register loading
        through it. Either the view's repair-loaded flag fell two cycles late, after the collars'
@@ -348,8 +348,8 @@ return stages of the memory, and memory 0 of the default build has two of each.
      - The view clears its mode, owned, idle, window and repair-loaded flags on ``mem_iso``, so
        they read zero from the cycle after it rises for every ``S``. ``refused`` is never cleared
        on ``mem_iso``.
-     - ``infield_memrst_row_repair`` for the flag; not yet written: a functional read refused
-       just before ``mem_rst_ni``
+     - ``infield_memrst_row_repair`` for the flag, ``collar_if_refused_before_memrst`` for
+       ``REFUSED``
    * - CI-4
      - A ``RELEASE`` of dirty memory 0 executes in the last access before ``rst_ni`` falls. It
        reaches the collar input in the cycle the controller's isolation rises and is dropped, so
@@ -359,7 +359,7 @@ return stages of the memory, and memory 0 of the default build has two of each.
        it reaches ``ctrl_q`` of a two-stage collar in the cycle the isolation rises, the last
        cycle a control is still taken. The specification says that a completed ``RELEASE``
        always takes effect.
-     - not yet written: ``RELEASE`` in the last access before ``rst_ni``
+     - ``collar_if_release_before_rst``
    * - CI-5
      - A finish leaves for memory 0 and ``mem_rst_ni`` resets the collar to service before the
        settle count ends. ``MEM_STATUS`` shows dirty for seven cycles, and a ``RELEASE`` sends a
@@ -370,8 +370,8 @@ return stages of the memory, and memory 0 of the default build has two of each.
      - Every settle count ends on ``mem_iso``. The sent mode and the count change in the cycle
        the control is on its sending flop, and ``release_d`` uses the mode of the cycle before the
        release leaves.
-     - the collar's ``a_window_in_service`` in every walk test; not yet written: ``RELEASE``
-       during a collar reset
+     - the collar's ``a_window_in_service`` in every walk test, and
+       ``collar_if_release_in_memrst``
    * - CI-6
      - The plan gave about 1,100 cycles for the worst case of the 2,048-cycle reload bound. A
        rotation in progress when ``mem_rst_ni`` arrives is cancelled but runs to its end before
@@ -379,4 +379,4 @@ return stages of the memory, and memory 0 of the default build has two of each.
      - low
      - The design notes give the corrected count. The bound still holds with about 400 cycles
        to spare.
-     - the reload bound test; not yet written: a row repair started just before ``mem_rst_ni``
+     - the reload bound test, and ``collar_if_row_repair_memrst``

@@ -32,16 +32,6 @@ Features not yet built
        ``rtl/ol_sched_results.sv`` and ``rtl/ol_tap.sv``, mostly because the in-field,
        soft-repair, retention and soak runs are among those that did not pass. The chain bench
        is left out of the coverage build, because Verilator's C++ for it does not compile.
-   * - Tests of the registered collar interface
-     - Not yet written. The design review cases CI-1 to CI-6 need a ``SW_REPAIR`` to a dirty
-       memory as the first access after ``rst_ni`` (busy, then done), ``MEM_STATUS`` over two
-       production batches in a row on one memory (claimed shown before offline), a functional
-       read refused just before ``mem_rst_ni`` (its ``REFUSED`` bit set), a ``RELEASE`` in the
-       last access before ``rst_ni`` (service after the reset), a ``RELEASE`` during a collar
-       reset (no release reaches the collar) and a row repair started just before
-       ``mem_rst_ni`` (``func_ready_o`` within the 2,048-cycle bound). The design notes' own
-       list adds a claim in flight at ``rst_ni``, a ``RELEASE`` followed at once by
-       ``SW_REPAIR`` target 3 and the absence of a second boot load.
 
 Weaknesses
 ----------
@@ -98,6 +88,11 @@ Weaknesses
        Collars with one stage, the other geometries and the sixteen-memory build are timed only
        by ``make synth``, whose estimate of the layout leaves the sixteen-memory build 0.01 ns of
        slack on its worst path (into ``mem_din_o`` of memory 4, which has no request stage).
+   * - Register changes are seen to within two cycles
+     - An APB transfer takes two cycles, so the collar interface tests read ``MEM_STATUS``,
+       ``STATUS`` and ``REFUSED`` every second cycle. A change is placed exactly only where the
+       runs read in both phases, as ``collar_if_latency`` does. There a claim shown one cycle
+       late at every run would still fail, but the other tests allow one cycle either way.
    * - The equivalence check of the layout does not look at glitches or crossings
      - It runs with two clocks, so glitches on clocks and resets and the crossings between
        ``clk_i`` and ``tck_i`` are not checked by it.
@@ -111,7 +106,32 @@ Weaknesses
 Failing tests
 -------------
 
-No test of the list is marked ``known`` at present.
+These runs of the list are marked ``known``. Each case gives the run, the cycle and the
+specification's rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Run
+     - Case
+   * - ``collar_if_single_boot`` at ``NUM_MEMS`` 1 and 16, seed 309
+     - After ``mem_rst_ni`` alone every fuse word is requested twice, so the boot load runs a
+       second time although the first one completed. In the one-memory build ``mem_rst_ni`` is
+       low in cycle 8126 and released after edge 8128, words 0 and 1 are requested in cycles
+       8133 and 8136 and again in 8194 and 8201, and ``func_ready_o`` rises in 8257. The
+       sixteen-memory build requests all 32 words twice (64 requests) after the ``mem_rst_ni``
+       of cycle 9207. A boot at power-up and the reload after a boot cut by ``rst_ni`` request
+       every word once. The specification has a boot run load the collars without their repair,
+       and a second load finds none. With a fuse box that always acknowledges after 16 cycles,
+       two loads of sixteen memories would take longer than the 2,048-cycle reload bound (by
+       reasoning, not run).
+   * - ``collar_if_row_repair_memrst`` at ``NUM_MEMS`` 1, seed 306
+     - A ``SW_REPAIR`` of target 3 on memory 0 in service, written in cycle 445 with no run
+       since power-up, is cut by ``mem_rst_ni`` in cycle 446. After the reload ``MEM_STATUS``
+       shows verdict 5 (aborted) where the specification gives 0 (none), since no batch of the
+       memory ran. All 18 offsets of the sweep show it. The sixteen-memory build keeps verdict 0
+       on memories 1, 11 and 12. Every other check of the run passes.
 
 ``make model`` fails on ``ol_window_msg``, which hit its 300-second limit with one state left in
 its queue and no error found, after the step "collar sees the controller reset" was split from

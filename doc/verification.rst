@@ -2066,6 +2066,81 @@ fixed.
      - As ``infield_mem_rst_during_repair`` with a fuse repair in entry 0, so the soft repair
        goes to entry 1 and the reset meets a rotation of a non-empty image.
      - passing
+   * - ``collar_if_sw_repair_after_rst``
+     - 1, 16
+     - A dirty memory with its repair loaded, then ``SW_REPAIR`` of entry 0 as the first access
+       after a short ``rst_ni`` pulse, written 0 to 12 cycles after the release. ``STATUS`` shows
+       busy, then done, its boot-pending bit stays clear, entry 0 is written and the other
+       entries are kept. Runs on memories 1, 11 and 12 (no, one and two stages each way) of the
+       sixteen-memory build and on memory 0 of the one-memory build, as do the other tests below
+       unless they say otherwise.
+     - passing
+   * - ``collar_if_status_two_batches``
+     - 1, 16
+     - A second production ``CMD`` pending while the first batch runs, with a functional write
+       in every cycle and ``MEM_STATUS`` read back to back. Claimed is shown before offline in
+       both batches, offline follows it by ``R + S + 4`` cycles and the first refused write by
+       ``R + 1``. Writes are taken between the batches only once the collar is dirty.
+     - passing
+   * - ``collar_if_refused_before_memrst``
+     - 1, 16
+     - A refused read of a dirty memory, then ``mem_rst_ni`` falling 1 to 13 cycles after
+       ``func_err_o``. ``REFUSED`` shows exactly that memory's bit after the reset.
+     - passing
+   * - ``collar_if_release_before_rst``
+     - 1, 16
+     - ``RELEASE`` of a dirty memory, then ``rst_ni`` falling 1 to 13 cycles after its access
+       cycle. The memory is in service after the reset, and no transfer is refused from the
+       ``R + 3``-th cycle after the ``RELEASE``.
+     - passing
+   * - ``collar_if_release_in_memrst``
+     - 1, 16
+     - ``mem_rst_ni`` falling 1 to 13 cycles after ``MEM_STATUS`` first shows dirty at the end of
+       a batch, and ``RELEASE`` of the memory as the next access. ``MEM_STATUS`` reads repairing
+       from the fifth cycle after the fall and service from ``S + 3`` cycles after
+       ``func_ready_o`` rises, never dirty.
+     - passing
+   * - ``collar_if_row_repair_memrst``
+     - 1, 16
+     - ``SW_REPAIR`` target 3 on a memory in service with a fuse repair in entry 0, cut by
+       ``mem_rst_ni`` 0 to 12 cycles after the write and at five points across the request.
+       ``func_ready_o`` rises within 2,048 cycles of the release, the request ends refused
+       without the repair interrupt, the repair is the fuse record again, the boot load drives
+       it in the cycle ``func_ready_o`` rises, and the verdict stays none.
+     - failing at 1 (known)
+   * - ``collar_if_claim_at_rst``
+     - 1, 16
+     - ``rst_ni`` swept over 13 cycles around a claim, with a request in every cycle. In the
+       sixteen-memory build another memory's batch goes first, so the claim does not follow the
+       ``CMD`` write. A memory that refused a transfer is dirty after the reset and one that did
+       not is in service with its data. Verdicts read none, and no test operation reaches a macro
+       from the fourth cycle after the fall.
+     - passing
+   * - ``collar_if_release_then_repair``
+     - 1, 16
+     - ``RELEASE`` of a dirty memory and ``SW_REPAIR`` 2 to 14 cycles after it, with target 0 and
+       target 3. The memory counts as in service from the ``RELEASE``, so target 0 is refused and
+       target 3 takes entry 1 through a repair window whose operations start no earlier than
+       the collar's return to service. The row's data written while dirty is read back.
+     - passing
+   * - ``collar_if_single_boot``
+     - 1, 16
+     - Fuse requests counted at the fuse port. One request per record word at power-up and after
+       ``mem_rst_ni`` alone, none after ``rst_ni`` alone or in the 4,000 cycles after a load.
+       ``rst_ni`` swept over 13 cycles around the end of a load gives one more load for the
+       collars still without their repair, and none otherwise.
+     - failing (known)
+   * - ``collar_if_latency``
+     - 1, 16
+     - The interface's figures at the ports on memories 1, 11, 12, 3 and 4 (both stage counts
+       from 0 to 2, and the mixed cases), four runs each with reads or writes in every cycle and
+       two read phases: the first refused transfer ``R + 1`` cycles after claimed is first shown,
+       offline ``R + S + 4`` (or 5) cycles after it, writes taken ``R + 1`` cycles after dirty,
+       ``REFUSED`` ``S + 3`` cycles after ``func_err_o``, ``STATUS`` done 4 cycles after a
+       software repair changes the outputs, service two cycles after ``RELEASE`` with reads
+       taken from the ``R + 3``-th cycle, and a boot load on the outputs in the cycle
+       ``func_ready_o`` rises.
+     - passing
    * - ``chain_idcode``
      - ``tb_chain``
      - After power-up, the four IDCODEs in one 128-bit scan, each with its own strap, followed by
