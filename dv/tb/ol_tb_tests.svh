@@ -1994,6 +1994,7 @@ task automatic run_test(string name);
       run_soak_test(name);
     default: begin
       if (is_repair_test(name)) run_repair_test(name);
+      else if (is_cov_test(name)) run_cov_test(name);
       else if (name.len() > 6 && name.substr(0, 5) == "fault_")
         test_fault(name.substr(6, name.len() - 1));
       else if (name.len() > 8 && name.substr(0, 7) == "infield_") run_infield_test(name);

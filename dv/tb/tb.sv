@@ -310,6 +310,7 @@ module tb #(
   `include "ol_tb_bira_tests.svh"
   `include "ol_tb_mutant_tests.svh"
   `include "ol_tb_soak_tests.svh"
+  `include "ol_tb_cov_tests.svh"
 
   // Test selection
   initial begin

@@ -1,0 +1,486 @@
+// Directed tests for corners that the other tests reach rarely, included in tb
+
+//-------------------------------------------------------------------------------------------------
+// Reference TAP
+
+typedef enum int {
+  TAP_RESET,
+  TAP_IDLE,
+  TAP_SELECT_DR,
+  TAP_CAPTURE_DR,
+  TAP_SHIFT_DR,
+  TAP_EXIT1_DR,
+  TAP_PAUSE_DR,
+  TAP_EXIT2_DR,
+  TAP_UPDATE_DR,
+  TAP_SELECT_IR,
+  TAP_CAPTURE_IR,
+  TAP_SHIFT_IR,
+  TAP_EXIT1_IR,
+  TAP_PAUSE_IR,
+  TAP_EXIT2_IR,
+  TAP_UPDATE_IR
+} tap_state_e;
+
+localparam int TAP_STATES = 16;
+localparam int IDCODE_BITS = 32;
+
+tap_state_e tap_state;
+bit [3:0] tap_ir;
+bit [3:0] tap_ir_shift;
+bit [63:0] tap_dr_shift;
+int tap_dr_length;
+bit [63:0] tap_access_capture;
+bit tap_access_known;
+int tap_state_hits[TAP_STATES];
+int tap_ir_hits[16];
+
+function automatic tap_state_e tap_next(tap_state_e state, bit tms);
+  /*verilator no_inline_task*/
+  case (state)
+    TAP_RESET: return tms ? TAP_RESET : TAP_IDLE;
+    TAP_IDLE: return tms ? TAP_SELECT_DR : TAP_IDLE;
+    TAP_SELECT_DR: return tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
+    TAP_CAPTURE_DR: return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+    TAP_SHIFT_DR: return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+    TAP_EXIT1_DR: return tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+    TAP_PAUSE_DR: return tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+    TAP_EXIT2_DR: return tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+    TAP_UPDATE_DR: return tms ? TAP_SELECT_DR : TAP_IDLE;
+    TAP_SELECT_IR: return tms ? TAP_RESET : TAP_CAPTURE_IR;
+    TAP_CAPTURE_IR: return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+    TAP_SHIFT_IR: return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+    TAP_EXIT1_IR: return tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+    TAP_PAUSE_IR: return tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+    TAP_EXIT2_IR: return tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+    default: return tms ? TAP_SELECT_DR : TAP_IDLE;
+  endcase
+endfunction
+
+// IDCODE, ACCESS, and BYPASS for every other code
+function automatic int tap_dr_bits(bit [3:0] ir);
+  /*verilator no_inline_task*/
+  if (ir == IR_IDCODE) return IDCODE_BITS;
+  if (ir == IR_ACCESS) return ACCESS_BITS;
+  return 1;
+endfunction
+
+// The capture of an ACCESS scan after a completed, accepted read of ID
+function automatic bit [63:0] access_capture_after_id();
+  /*verilator no_inline_task*/
+  bit [63:0] word;
+  word = '0;
+  word[31:0] = ID_VALUE;
+  word[32] = 1'b1;
+  return word;
+endfunction
+
+function automatic void tap_model_reset();
+  /*verilator no_inline_task*/
+  tap_state = TAP_RESET;
+  tap_ir = IR_IDCODE;
+endfunction
+
+// One TCK cycle. TDO and its enable are sampled a quarter period after the falling edge, where
+// both have settled for the current state. TDI is forced to zero while an ACCESS word shifts, so
+// that no Update-DR of the walk carries the valid bit.
+task automatic tap_step(bit tms, bit tdi);
+  /*verilator no_inline_task*/
+  bit shifting;
+  bit expected_tdo;
+  @(negedge jtag_if.tck);
+  if (tap_state == TAP_SHIFT_DR && tap_ir == IR_ACCESS) tdi = 1'b0;
+  jtag_if.tms = tms;
+  jtag_if.tdi = tdi;
+  #(tck_period / 4);
+  shifting = tap_state inside {TAP_SHIFT_DR, TAP_SHIFT_IR};
+  if (jtag_if.tdo_en !== shifting)
+    tb_fail($sformatf("tdo_en_o %b in TAP state %s", jtag_if.tdo_en, tap_state.name()));
+  if (shifting) begin
+    expected_tdo = (tap_state == TAP_SHIFT_IR) ? tap_ir_shift[0] : tap_dr_shift[0];
+    if (jtag_if.tdo !== expected_tdo && (tap_state == TAP_SHIFT_IR || tap_ir != IR_ACCESS ||
+                                         tap_access_known))
+      tb_fail($sformatf("TDO %b in %s with IR %b, expected %b", jtag_if.tdo, tap_state.name(),
+                        tap_ir, expected_tdo));
+  end
+
+  @(posedge jtag_if.tck);
+  case (tap_state)
+    TAP_CAPTURE_IR: tap_ir_shift = IR_CAPTURE;
+    TAP_SHIFT_IR: tap_ir_shift = {tdi, tap_ir_shift[3:1]};
+    TAP_UPDATE_IR: begin
+      tap_ir = tap_ir_shift;
+      tap_ir_hits[tap_ir]++;
+    end
+    TAP_CAPTURE_DR: begin
+      tap_dr_length = tap_dr_bits(tap_ir);
+      if (tap_ir == IR_IDCODE) tap_dr_shift = 64'(idcode_value());
+      else if (tap_ir == IR_ACCESS) tap_dr_shift = tap_access_capture;
+      else tap_dr_shift = '0;
+    end
+    TAP_SHIFT_DR: begin
+      tap_dr_shift >>= 1;
+      tap_dr_shift[tap_dr_length-1] = tdi;
+    end
+    default: ;
+  endcase
+  tap_state = tap_next(tap_state, tms);
+  if (tap_state == TAP_RESET) tap_ir = IR_IDCODE;
+  tap_state_hits[tap_state]++;
+endtask
+
+// Shortest TMS path from the model's state to Run-Test/Idle
+task automatic tap_to_idle();
+  /*verilator no_inline_task*/
+  int guard;
+  guard = 0;
+  while (tap_state != TAP_IDLE && guard < 8) begin
+    tap_step(tap_state inside {TAP_EXIT1_DR, TAP_EXIT2_DR, TAP_EXIT1_IR, TAP_EXIT2_IR,
+                               TAP_PAUSE_DR, TAP_PAUSE_IR, TAP_SHIFT_DR, TAP_SHIFT_IR,
+                               TAP_CAPTURE_DR, TAP_CAPTURE_IR, TAP_SELECT_IR}, $urandom);
+    guard++;
+  end
+  if (tap_state != TAP_IDLE) tb_fail($sformatf("TAP walk stuck in %s", tap_state.name()));
+endtask
+
+// Instruction scan from Run-Test/Idle with a pause after a random bit
+task automatic tap_load_ir(bit [3:0] code);
+  /*verilator no_inline_task*/
+  int pause_after;
+  pause_after = $urandom_range(0, 4);
+  tap_step(1'b1, 1'b0);
+  tap_step(1'b1, 1'b0);
+  tap_step(1'b0, 1'b0);
+  tap_step(1'b0, 1'b0);
+  for (int i = 0; i < 4; i++) begin
+    tap_step(i == 3 || i == pause_after, code[i]);
+    if (i == pause_after && i != 3) begin
+      repeat ($urandom_range(0, 3)) tap_step(1'b0, 1'b0);
+      tap_step(1'b1, 1'b0);
+      tap_step(1'b0, 1'b0);
+    end
+  end
+  tap_step(1'b1, 1'b0);
+  tap_step(1'b0, 1'b0);
+endtask
+
+// Data scan of random bits from Run-Test/Idle with a pause in the middle
+task automatic tap_scan_dr(int length);
+  /*verilator no_inline_task*/
+  int pause_after;
+  pause_after = $urandom_range(0, length - 1);
+  tap_step(1'b1, 1'b0);
+  tap_step(1'b0, 1'b0);
+  tap_step(1'b0, 1'b0);
+  for (int i = 0; i < length; i++) begin
+    tap_step(i == length - 1 || i == pause_after, $urandom);
+    if (i == pause_after && i != length - 1) begin
+      repeat ($urandom_range(0, 3)) tap_step(1'b0, 1'b0);
+      tap_step(1'b1, 1'b0);
+      tap_step(1'b0, 1'b0);
+    end
+  end
+  tap_step(1'b1, 1'b0);
+  tap_step(1'b0, 1'b0);
+endtask
+
+// trst_ni in the middle of a walk, with TMS high so that the release edge cannot matter. The
+// specification does not say what an ACCESS capture holds after it, so that is no longer checked.
+task automatic tap_trst_pulse();
+  /*verilator no_inline_task*/
+  @(negedge jtag_if.tck);
+  jtag_if.tms = 1'b1;
+  #(tck_period / 8);
+  jtag_if.trst_n = 1'b0;
+  #($urandom_range(1, 3) * tck_period);
+  @(negedge jtag_if.tck);
+  #(tck_period / 8);
+  jtag_if.trst_n = 1'b1;
+  tap_model_reset();
+  tap_access_known = 1'b0;
+  tap_state_hits[TAP_RESET]++;
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Every TAP state and instruction code, checked bit by bit against the reference TAP
+task automatic test_tap_state_walk();
+  bit [31:0] data;
+  int codes[$];
+  bring_up();
+  jtag_identify();
+  jtag_read(ra("ID"), data);
+  tb_check(data == ID_VALUE, $sformatf("ID through the TAP 0x%08h", data));
+  tap_access_capture = access_capture_after_id();
+  tap_access_known = 1'b1;
+  foreach (tap_state_hits[i]) tap_state_hits[i] = 0;
+  foreach (tap_ir_hits[i]) tap_ir_hits[i] = 0;
+
+  // from Test-Logic-Reset by TMS, so the model starts in step with the TAP
+  tap_model_reset();
+  repeat (5) tap_step(1'b1, 1'b0);
+  tap_step(1'b0, 1'b0);
+
+  // each code once, with its data register scanned past its length
+  for (int code = 0; code < 16; code++) codes.push_back(code);
+  codes.shuffle();
+  foreach (codes[i]) begin
+    tap_load_ir(4'(codes[i]));
+    tap_scan_dr(tap_dr_bits(4'(codes[i])) + $urandom_range(1, 12));
+  end
+
+  // random walk with runs of five TMS ones, and trst_ni now and then in its last part
+  for (int i = 0; i < 2500; i++) begin
+    if ($urandom_range(60) == 0) repeat (5) tap_step(1'b1, $urandom);
+    else if (i > 2000 && $urandom_range(100) == 0) tap_trst_pulse();
+    else tap_step(chance(0.4), $urandom);
+  end
+  tap_to_idle();
+
+  foreach (tap_state_hits[s]) begin
+    tap_state_e state;
+    state = tap_state_e'(s);
+    tb_check(tap_state_hits[s] > 0, $sformatf("the walk never reached %s", state.name()));
+  end
+  foreach (tap_ir_hits[code])
+    tb_check(tap_ir_hits[code] > 0, $sformatf("the walk never loaded instruction %b", 4'(code)));
+
+  // the host's own view of the TAP again, and registers still reachable
+  jtag.ir = tap_ir;
+  jtag.select(IR_ACCESS);
+  jtag_write(ra("RET_DELAY"), 32'h0BAD_CAFE);
+  reg_expect(ra("RET_DELAY"), 32'h0BAD_CAFE, 32'hFFFF_FFFF, "RET_DELAY written after the walk");
+  tb_check(jtag.bad_tdo_en == 0, "tdo_en_o low during a shift");
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Update-DR while an access is in flight, and accesses while the controller is in reset
+
+// A write of RET_DELAY, then a second Update-DR five TCK cycles later. The second word shifts a
+// single bit into the capture, so it carries the valid bit over the captured flags: with no error
+// and no overrun pending that is a read of address 0, the ID register.
+task automatic tap_back_to_back(bit [31:0] value, output jtag_result_t result);
+  /*verilator no_inline_task*/
+  bit tdo;
+  bit [63:0] word;
+  word = ol_jtag_driver::access_word(1'b1, 1'b1, 12'(ra("RET_DELAY")), value);
+  jtag.step(1'b1, 1'b0, tdo);
+  jtag.step(1'b0, 1'b0, tdo);
+  jtag.step(1'b0, 1'b0, tdo);
+  for (int i = 0; i < ACCESS_BITS; i++) jtag.step_shift(i == ACCESS_BITS - 1, word[i], tdo);
+  jtag.step(1'b1, 1'b0, tdo);
+
+  jtag.step(1'b1, 1'b0, tdo);
+  jtag.step(1'b0, 1'b0, tdo);
+  jtag.step(1'b0, 1'b0, tdo);
+  jtag.step_shift(1'b1, 1'b1, tdo);
+  jtag.step(1'b1, 1'b0, tdo);
+  jtag.step(1'b0, 1'b0, tdo);
+  repeat (8) jtag.step(1'b0, 1'b0, tdo);
+  jtag.poll(result);
+endtask
+
+task automatic test_tap_overrun_reset();
+  bit [31:0] data;
+  jtag_result_t result;
+  int overruns;
+  int executed;
+  bring_up();
+  jtag_identify();
+
+  overruns = 0;
+  executed = 0;
+  for (int i = 0; i < 16; i++) begin
+    bit [31:0] value;
+    value = $urandom;
+    jtag_read(ra("ID"), data);
+    tap_back_to_back(value, result);
+    tb_check(result.ready && !result.error && !result.in_reset && result.zero == 0,
+             $sformatf("back-to-back accesses %0d: ready %b error %b reset %b", i, result.ready,
+                       result.error, result.in_reset));
+    if (result.overrun) overruns++;
+    else begin
+      executed++;
+      tb_check(result.rdata == ID_VALUE,
+               $sformatf("second access %0d executed but read 0x%08h, not the ID", i,
+                         result.rdata));
+    end
+    jtag.poll(result);
+    tb_check(!result.overrun, "overrun flag not cleared by the capture that reported it");
+    reg_expect(ra("RET_DELAY"), value, 32'hFFFF_FFFF, "RET_DELAY after back-to-back accesses");
+  end
+  $display("back-to-back accesses: %0d second updates dropped as overrun, %0d executed",
+           overruns, executed);
+
+  // an access started while rst_ni is low does nothing
+  reg_write(ra("RET_DELAY"), 32'h1234_5678);
+  assert_at_random_phase(rst_n);
+  wait_cycles(8);
+  jtag.access(1'b1, 12'(ra("RET_DELAY")), 32'h0000_00AA, result);
+  tb_check(!result.ready && result.in_reset,
+           $sformatf("TAP write in reset: ready %b reset flag %b", result.ready, result.in_reset));
+  jtag.access(1'b0, 12'(ra("ID")), 32'h0, result);
+  tb_check(!result.ready && result.in_reset,
+           $sformatf("TAP read in reset: ready %b reset flag %b", result.ready, result.in_reset));
+  release_at_random_phase(rst_n);
+  rst_release_cycle = cycle_now();
+  check_pready_rise();
+  after_controller_reset();
+  wait_cycles(RESYNC_CYCLES + 50);
+  reg_expect(ra("RET_DELAY"), 0, 32'hFFFF_FFFF, "RET_DELAY after a TAP write during rst_ni");
+  jtag_read(ra("ID"), data);
+  tb_check(data == ID_VALUE, $sformatf("ID through the TAP after rst_ni 0x%08h", data));
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// In-field walks of a small memory cut at points spread over the walk
+
+// A fault list for one memory, written at run time to the scratch folder
+task automatic write_fault_list(string path, string lines[$]);
+  /*verilator no_inline_task*/
+  int file;
+  file = $fopen(path, "w");
+  if (file == 0) begin
+    tb_fail($sformatf("cannot write the fault list %s", path));
+    return;
+  end
+  $fdisplay(file, "# written by the testbench");
+  foreach (lines[i]) $fdisplay(file, "%s", lines[i]);
+  $fclose(file);
+endtask
+
+function automatic string scratch_path(string name);
+  /*verilator no_inline_task*/
+  string scratch;
+  if (!$value$plusargs("scratch=%s", scratch)) scratch = "build";
+  return $sformatf("%s/%s_m%0d_s%0d.faults", scratch, name, NUM_MEMS, test_seed);
+endfunction
+
+// Starts a walk of memory m and returns once it has run the given number of cycles, or fails
+// when the walk ended first
+task automatic start_walk_and_wait(int m, int delay);
+  /*verilator no_inline_task*/
+  bit [31:0] status;
+  clear_irq();
+  start_soft_walk();
+  wait_cycles(delay);
+  reg_read(ra("STATUS"), status);
+  tb_check((status & STATUS_RUN_ACTIVE) && irq_done_rise < 0,
+           $sformatf("walk of memory %0d over after %0d cycles, before its cut", m, delay));
+endtask
+
+task automatic test_infield_walk_cuts();
+  int m;
+  longint walk_cycles;
+  int cuts;
+  bit [31:0] status;
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0, 0.3);
+  isolate(m, 1, 2);
+  set_alg(ALG_ROM, $urandom_range(3), $urandom_range(1));
+  set_infield_group(1);
+
+  // a whole walk sets the length that the cuts spread over
+  rule_hold[m] = 1'b0;
+  run_soft(m);
+  walk_cycles = last_run_cycles;
+  tb_check(expect_verdict[m] == VERDICT_PASS, "model predicts no pass for a fault-free memory");
+
+  // aborts
+  cuts = 8;
+  for (int k = 0; k < cuts; k++) begin
+    int delay;
+    delay = int'((walk_cycles - 400) * k / cuts) + $urandom_range(30, int'(walk_cycles / cuts));
+    drain_traffic(m);
+    predict_soft(m);
+    expect_aborted(m);
+    rule_hold[m] = 1'b0;
+    start_walk_and_wait(m, delay);
+    reg_write(ra("CMD"), CMD_ABORT);
+    wait_done(4000);
+    $display("abort %0d cycles into the walk, done %0d cycles later", delay,
+             irq_done_rise - apb.last_cycle);
+    check_run(0);
+    wait_cycles(20);
+    end_moves(m);
+    check_service_state(m, $sformatf("after the abort %0d cycles into the walk", delay));
+  end
+
+  // a power commit that keeps the memory in the budget, then one that puts it over
+  for (int over = 0; over < 2; over++) begin
+    drain_traffic(m);
+    predict_soft(m);
+    if (over) begin
+      expect_verdict[m] = VERDICT_CANCELLED;
+      expect_result[m] = '{default: 0};
+    end
+    rule_hold[m] = 1'b0;
+    start_walk_and_wait(m, $urandom_range(200, int'(walk_cycles / 2)));
+    set_budget(over ? 1 : $urandom_range(2, 200));
+    reg_write(ra("CMD"), CMD_COMMIT);
+    reg_read(ra("STATUS"), status);
+    tb_check(status & STATUS_POWER_PENDING, "power group not pending after a commit in the walk");
+    wait_done(run_budget_cycles);
+    active_cfg = shadow_cfg;
+    check_run(0);
+    wait_cycles(20);
+    end_moves(m);
+    check_service_state(m, over ? "after a commit over the budget" : "after a commit in budget");
+    reg_expect(ra("STATUS"), 0, STATUS_POWER_PENDING, "power group pending after the walk");
+  end
+  set_budget(BUDGET_RESET);
+  commit_idle();
+
+  // rst_ni, then mem_rst_ni, in the middle of a walk
+  drain_traffic(m);
+  predict_soft(m);
+  rule_hold[m] = 1'b0;
+  start_walk_and_wait(m, $urandom_range(100, int'(walk_cycles) - 300));
+  pulse_rst($urandom_range(1, 12));
+  infield_group_shadow = 0;
+  infield_group_active = 0;
+  wait_cycles(RESYNC_CYCLES + 300);
+  end_moves(m);
+  check_verdicts();
+  check_service_state(m, "after rst_ni in the walk");
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+  isolate(m, 1, 2);
+  set_infield_group(1);
+
+  drain_traffic(m);
+  predict_soft(m);
+  expect_aborted(m);
+  rule_hold[m] = 1'b0;
+  start_walk_and_wait(m, $urandom_range(100, int'(walk_cycles) - 300));
+  pulse_mem_rst($urandom_range(1, 12));
+  wait_all_ready(mem_rst_release_cycle);
+
+  // The ready watch of the collar reset needs 64 quiet cycles before a walk may steal again.
+  wait_cycles(100);
+  wait_check_enable(1'b1);
+  wait_done(run_budget_cycles);
+  check_run(0);
+  end_moves(m);
+  check_service_state(m, "after mem_rst_ni in the walk");
+
+  // and a whole walk once more
+  drain_traffic(m);
+  rule_hold[m] = 1'b0;
+  run_soft(m);
+  tb_check(expect_verdict[m] == VERDICT_PASS, "model predicts no pass after the cuts");
+  finish_soft_test(m);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+function automatic bit is_cov_test(string name);
+  /*verilator no_inline_task*/
+  return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts"};
+endfunction
+
+task automatic run_cov_test(string name);
+  case (name)
+    "tap_state_walk": test_tap_state_walk();
+    "tap_overrun_reset": test_tap_overrun_reset();
+    "infield_walk_cuts": test_infield_walk_cuts();
+    default: tb_fail($sformatf("no test named %s", name));
+  endcase
+endtask
