@@ -471,9 +471,117 @@ task automatic test_infield_walk_cuts();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Retention pauses of a small memory: zero and one cycle, a pause that lets a cell decay, the
+// retention option after March C- with a checked signature, and abort, rst_ni and mem_rst_ni
+// inside a long pause
+
+task automatic expect_offline_abort(int m);
+  /*verilator no_inline_task*/
+  expect_verdict[m] = VERDICT_ABORTED;
+  expect_result[m] = '{default: 0};
+  expect_first_valid = 1'b0;
+  expect_any_fail = 1'b0;
+endtask
+
+task automatic test_retention_pause_cuts();
+  int m;
+  int hold;
+  int cut;
+  string lines[$];
+  m = small_mem();
+
+  // The macro model lets a cell decay while an element runs, the reference model only in a
+  // pause, so the hold time must outlast an element and its neighbours.
+  hold = 3 * mem_words(m) + 2000;
+  bring_up();
+  lines.push_back($sformatf("%0d ret 0x%0h.%0d 0 %0d", m, $urandom_range(mem_words(m) - 1),
+                            $urandom_range(mem_width(m) - 1), hold));
+  lines.push_back($sformatf("%0d ret 0x%0h.%0d 1 %0d", m, $urandom_range(mem_words(m) - 1),
+                            $urandom_range(mem_width(m) - 1), hold));
+  write_fault_list(scratch_path("retention_cuts"), lines);
+  load_faults(scratch_path("retention_cuts"));
+  isolate(m);
+  traffic_except(1 << m, 0.3);
+
+  set_alg(ALG_RETENTION);
+  foreach (lines[i]) $display("fault: %s", lines[i]);
+  for (int delay = 0; delay < 2; delay++) begin
+    set_ret_delay(delay);
+    commit_idle();
+    run_prod(1);
+    tb_check(expect_verdict[m] == VERDICT_PASS,
+             $sformatf("model fails the retention pass with a pause of %0d", delay));
+  end
+  set_ret_delay(hold + $urandom_range(100, 800));
+  commit_idle();
+  run_prod(1, CMD_LOG);
+  tb_check(expect_verdict[m] == VERDICT_FAIL, "model passes a pause longer than the hold time");
+
+  set_alg(ALG_ROM, $urandom_range(3), $urandom_range(1));
+  set_ret_delay($urandom_range(2, 60));
+  commit_idle();
+  set_misr_exp(m, random_word(mem_width(m)));
+  run_prod(1, CMD_RETENTION | CMD_MISR | CMD_MISR_CHECK);
+  run_prod(1, CMD_RETENTION | CMD_LOG);
+
+  // cuts inside the first pause, which starts once the w0 element has executed
+  set_alg(ALG_RETENTION);
+  set_ret_delay(8000);
+  commit_idle();
+  for (int kind = 0; kind < 3; kind++) begin
+    cut = $urandom_range(mem_words(m) + 300, 6000);
+    predict_prod(1, 0);
+    clear_irq();
+    start_prod(1, 0);
+    wait_cycles(cut);
+    reg_expect(ra("STATUS"), STATUS_RUN_ACTIVE, STATUS_RUN_ACTIVE, "run active in the pause");
+    case (kind)
+      0: begin
+        $display("abort %0d cycles into the retention run", cut);
+        expect_offline_abort(m);
+        reg_write(ra("CMD"), CMD_ABORT);
+        wait_done(4000);
+        scoreboards[m].expect_refused_reads = 1'b1;
+        check_run(0);
+      end
+      1: begin
+        $display("rst_ni %0d cycles into the retention run", cut);
+        pulse_rst($urandom_range(1, 20));
+        expect_state[m] = STATE_DIRTY;
+        scoreboards[m].expect_refused_reads = 1'b1;
+        wait_cycles(RESYNC_CYCLES + 300);
+        tb_check(irq_done_rise < 0, "done interrupt after rst_ni");
+        check_verdicts();
+        check_mem_view(m, 1'b0, 1'b0);
+        reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+        isolate(m);
+        set_alg(ALG_RETENTION);
+        set_ret_delay(8000);
+        commit_idle();
+      end
+      default: begin
+        $display("mem_rst_ni %0d cycles into the retention run", cut);
+        expect_offline_abort(m);
+        expect_state[m] = STATE_SERVICE;
+        pulse_mem_rst($urandom_range(1, 20));
+        wait_all_ready(mem_rst_release_cycle);
+        wait_cycles(100);
+        wait_check_enable(1'b1);
+        wait_done(run_budget_cycles);
+        check_run(0);
+      end
+    endcase
+    release_mems(1 << m);
+  end
+  stop_traffic();
+  check_traffic_seen(all_mems_mask() & ~(1 << m));
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
-  return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts"};
+  return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
+                       "retention_pause_cuts"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -481,6 +589,7 @@ task automatic run_cov_test(string name);
     "tap_state_walk": test_tap_state_walk();
     "tap_overrun_reset": test_tap_overrun_reset();
     "infield_walk_cuts": test_infield_walk_cuts();
+    "retention_pause_cuts": test_retention_pause_cuts();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
