@@ -578,10 +578,88 @@ task automatic test_retention_pause_cuts();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Refused CMD writes change nothing, starts stay pending while the collars are in reset, and an
+// abort with no run active clears them
+
+task automatic expect_status(bit [31:0] expected, bit [31:0] mask, string what);
+  /*verilator no_inline_task*/
+  reg_expect(ra("STATUS"), expected, mask, what);
+endtask
+
+task automatic test_cmd_refusals();
+  int m;
+  localparam bit [31:0] RUN_BITS = STATUS_RUN_ACTIVE | STATUS_PROD_PENDING |
+                                   STATUS_INFIELD_PENDING;
+  m = small_mem();
+  bring_up();
+  isolate(m);
+  set_infield_group(2);
+  traffic_except(1 << m, 0.3);
+
+  // starts taken while mem_rst_ni holds every collar, then cleared by an abort
+  fork
+    pulse_mem_rst(600);
+  join_none
+  wait_cycles(20);
+  reg_write(ra("CMD"), CMD_RUN_PROD | (1 << CMD_GROUP_SHIFT));
+  reg_write(ra("CMD"), CMD_RUN_PROD | (1 << CMD_GROUP_SHIFT), 1'b1);
+  reg_write(ra("CMD"), CMD_RUN_INFIELD);
+  reg_write(ra("CMD"), CMD_RUN_INFIELD, 1'b1);
+  reg_write(ra("CMD"), 3 | (1 << CMD_GROUP_SHIFT), 1'b1);
+  expect_status(STATUS_PROD_PENDING | STATUS_INFIELD_PENDING, RUN_BITS,
+                "starts pending while the collars are in reset");
+  reg_write(ra("CMD"), CMD_ABORT);
+  expect_status(0, RUN_BITS, "pending starts after an abort with no run active");
+  wait (mem_rst_n);
+  wait_all_ready(mem_rst_release_cycle);
+  wait_cycles(500);
+  wait_check_enable(1'b1);
+  tb_check(irq_done_rise < 0, "a start cleared by the abort still ran");
+  expect_status(0, RUN_BITS, "STATUS once the collars have their repair again");
+  check_verdicts();
+  check_mem_view(m, 1'b0, 1'b0);
+
+  // refused writes during a long run: neither their commit nor their abort takes effect
+  set_alg(ALG_RETENTION);
+  set_ret_delay(3000);
+  commit_idle();
+  predict_prod(1, 0);
+  clear_irq();
+  start_prod(1, 0);
+  wait_run_active();
+  set_budget(8'h40);
+  reg_write(ra("CMD"), CMD_COMMIT | 3, 1'b1);
+  reg_write(ra("CMD"), CMD_ABORT | 3, 1'b1);
+  reg_write(ra("CMD"), CMD_COMMIT, 1'b1, 4'b0111);
+  reg_write(ra("CMD"), CMD_ABORT, 1'b1, 4'b1011);
+  reg_write(ra("CMD"), CMD_RUN_INFIELD);
+  reg_write(ra("CMD"), CMD_ABORT | CMD_RUN_INFIELD, 1'b1);
+  reg_write(ra("CMD"), CMD_COMMIT | CMD_RUN_INFIELD, 1'b1);
+  expect_status(STATUS_RUN_ACTIVE | STATUS_INFIELD_PENDING, RUN_BITS | STATUS_POWER_PENDING,
+                "run and pending start after refused commits and aborts");
+  tb_check(irq_done_rise < 0, "a refused CMD write ended the run");
+
+  // the abort ends the production run, and the pending walk over an empty group follows
+  expect_offline_abort(m);
+  reg_write(ra("CMD"), CMD_ABORT);
+  wait_done(4000);
+  for (int polls = 0; polls < 200; polls++) begin
+    bit [31:0] status;
+    reg_read(ra("STATUS"), status);
+    if (!(status & RUN_BITS)) break;
+  end
+  scoreboards[m].expect_refused_reads = 1'b1;
+  check_run(0);
+  reg_expect(ra("BUDGET"), 8'h40, 8'hFF, "shadow BUDGET after the refused commits");
+  release_mems(1 << m);
+  stop_traffic();
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
-                       "retention_pause_cuts"};
+                       "retention_pause_cuts", "cmd_refusals"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -590,6 +668,7 @@ task automatic run_cov_test(string name);
     "tap_overrun_reset": test_tap_overrun_reset();
     "infield_walk_cuts": test_infield_walk_cuts();
     "retention_pause_cuts": test_retention_pause_cuts();
+    "cmd_refusals": test_cmd_refusals();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
