@@ -656,10 +656,102 @@ task automatic test_cmd_refusals();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// The budget rule on small memories: a memory heavier than the budget is skipped, and a power
+// commit in the first batch cancels the members that no longer fit in index order or have left
+// the group
+
+int fit_members[5] = '{1, 5, 7, 11, 14};
+int fit_weights[5] = '{2, 9, 3, 1, 4};
+
+task automatic fit_configure();
+  /*verilator no_inline_task*/
+  for (int k = 0; k < NUM_MEMS; k++) set_mem_cfg(k, 1, 0);
+  foreach (fit_members[i]) set_mem_cfg(fit_members[i], fit_weights[i], 1);
+  set_budget(6);
+  commit_idle();
+endtask
+
+// A run of group 1 with a power commit early in its first batch. Members of the first batch
+// that are out of the group or past the budget in index order after the commit are cancelled.
+task automatic fit_run_with_commit(int change);
+  int first_batch;
+  int sum;
+  int member_mask;
+  bit [31:0] status;
+  int polls;
+  predict_prod(1, 0);
+  first_batch = run_batches[0];
+  clear_irq();
+  start_prod(1, 0);
+  wait_cycles($urandom_range(300, 1500));
+  case (change)
+    0: set_budget(5);
+    1: set_mem_cfg(7, 3, 2);
+    default: set_budget(15);
+  endcase
+  reg_write(ra("CMD"), CMD_COMMIT);
+  polls = 0;
+  do begin
+    wait_cycles(16);
+    reg_read(ra("STATUS"), status);
+    polls++;
+  end while ((status & STATUS_POWER_PENDING) && polls < 100);
+  tb_check(!(status & STATUS_POWER_PENDING), "power group still pending after an element");
+  tb_check(status & STATUS_RUN_ACTIVE, "run ended before the commit applied");
+  active_cfg = shadow_cfg;
+
+  sum = 0;
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    if (!((first_batch >> k) & 1)) continue;
+    if (active_cfg.group[k] != 1) expect_verdict[k] = VERDICT_CANCELLED;
+    else if (sum + active_cfg.weight[k] > active_cfg.budget) begin
+      expect_verdict[k] = VERDICT_CANCELLED;
+      sum = 256;
+    end else sum += active_cfg.weight[k];
+  end
+  foreach (fit_members[i])
+    $display("commit case %0d: memory %0d weight %0d group %0d, expected verdict %0d", change,
+             fit_members[i], active_cfg.weight[fit_members[i]], active_cfg.group[fit_members[i]],
+             expect_verdict[fit_members[i]]);
+  wait_done(run_budget_cycles);
+  member_mask = 0;
+  foreach (fit_members[i]) member_mask |= 1 << fit_members[i];
+  check_run(0);
+  release_mems(member_mask);
+endtask
+
+task automatic test_budget_fit_cases();
+  int member_mask;
+  if (NUM_MEMS < 16) begin
+    tb_fail("budget_fit_cases needs the sixteen-memory build");
+    return;
+  end
+  bring_up();
+  member_mask = 0;
+  foreach (fit_members[i]) member_mask |= 1 << fit_members[i];
+  traffic_except(member_mask, 0.3);
+
+  fit_configure();
+  run_prod(1);
+  tb_check(expect_verdict[5] == VERDICT_SKIPPED && run_batches.size() == 2,
+           "the plan has no skipped memory or not two batches");
+  release_mems(member_mask);
+
+  for (int change = 0; change < 3; change++) begin
+    fit_configure();
+    fit_run_with_commit(change);
+  end
+  tb_check(expect_verdict[11] == VERDICT_PASS, "memory 11 was never tested after a commit");
+  stop_traffic();
+  check_traffic_seen(all_mems_mask() & ~member_mask);
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
-                       "retention_pause_cuts", "cmd_refusals"};
+                       "retention_pause_cuts", "cmd_refusals",
+                       "budget_fit_cases"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -669,6 +761,7 @@ task automatic run_cov_test(string name);
     "infield_walk_cuts": test_infield_walk_cuts();
     "retention_pause_cuts": test_retention_pause_cuts();
     "cmd_refusals": test_cmd_refusals();
+    "budget_fit_cases": test_budget_fit_cases();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
