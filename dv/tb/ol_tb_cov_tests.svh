@@ -747,11 +747,101 @@ task automatic test_budget_fit_cases();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Every read-write register with random data and byte strobes, misaligned addresses, and the
+// write-one-to-clear registers
+
+typedef struct {
+  int unsigned addr;
+  bit [31:0] fields;
+  bit [31:0] value;
+} sweep_reg_t;
+
+task automatic test_apb_register_sweep();
+  sweep_reg_t regs[$];
+  bit [31:0] data;
+  int m;
+  m = $urandom_range(NUM_MEMS - 1);
+  bring_up();
+  reg_write(ra("IRQ_ENABLE"), 0);
+  select_mem(m);
+
+  regs.push_back('{ra("IRQ_ENABLE"), 32'h7, 32'h0});
+  regs.push_back('{ra("BUDGET"), 32'hFF, BUDGET_RESET});
+  regs.push_back('{ra("ALG"), 32'h1F, 32'h0});
+  regs.push_back('{ra("MODE"), 32'hF1, 32'h0});
+  regs.push_back('{ra("SOFT_REPAIR"), 32'h1, 32'h0});
+  regs.push_back('{ra("RET_DELAY"), 32'hFFFF_FFFF, 32'h0});
+  regs.push_back('{ra("MISR_EXP_LO"), 32'hFFFF_FFFF, 32'h0});
+  regs.push_back('{ra("MISR_EXP_HI"), 32'hFFFF_FFFF, 32'h0});
+  for (int k = 0; k < NUM_MEMS; k++) regs.push_back('{ra_mem_cfg(k), 32'hF0F, 32'h0});
+  for (int e = 0; e < NUM_ELEMS; e++) begin
+    regs.push_back('{ra_ucode(0, e), 32'h1FFF, 32'h0});
+    regs.push_back('{ra_ucode(1, e), 32'h1FFF, 32'h0});
+  end
+
+  // reset values, then random writes read back field by field
+  foreach (regs[i])
+    reg_expect(regs[i].addr, regs[i].value, regs[i].fields,
+               $sformatf("register 0x%03h at reset", regs[i].addr));
+  repeat (4) begin
+    regs.shuffle();
+    foreach (regs[i]) begin
+      bit [31:0] value;
+      bit [3:0] strb;
+      bit ucode;
+      value = $urandom;
+      ucode = regs[i].addr >= ra_ucode(0, 0);
+      strb = ucode ? 4'hF : 4'($urandom);
+      if ($urandom_range(2) == 0) strb = 4'hF;
+      reg_write(regs[i].addr, value, 1'b0, strb);
+      regs[i].value = strobe_merge(regs[i].value, value, strb);
+      reg_expect(regs[i].addr, regs[i].value, regs[i].fields,
+                 $sformatf("register 0x%03h after 0x%08h with strobes %b", regs[i].addr, value,
+                           strb));
+    end
+  end
+
+  // a microcode word needs every strobe
+  reg_write(ra_ucode(1, 7), $urandom, 1'b1, 4'b0011);
+  foreach (regs[i])
+    if (regs[i].addr == ra_ucode(1, 7))
+      reg_expect(regs[i].addr, regs[i].value, regs[i].fields, "UCODE1(7) after a refused write");
+
+  // addresses that are not word aligned name no register
+  for (int i = 0; i < 12; i++) begin
+    int unsigned addr;
+    addr = (regs[$urandom_range(regs.size() - 1)].addr & 12'hFFC) | $urandom_range(1, 3);
+    reg_read(addr, data, 1'b1);
+    reg_write(addr, $urandom, 1'b1);
+  end
+  foreach (regs[i])
+    reg_expect(regs[i].addr, regs[i].value, regs[i].fields,
+               $sformatf("register 0x%03h after misaligned writes", regs[i].addr));
+
+  // write one to clear, with nothing to clear
+  reg_write(ra("REFUSED"), 32'hFFFF_FFFF);
+  reg_expect(ra("REFUSED"), 0, 32'hFFFF, "REFUSED with nothing refused");
+  reg_write(ra("IRQ_STATUS"), 32'h7);
+  reg_expect(ra("IRQ_STATUS"), 0, 32'h7, "IRQ_STATUS with nothing raised");
+
+  // leave the block as the reset left it, so the check of the done interrupt below holds
+  reg_write(ra("ALG"), 0);
+  reg_write(ra("BUDGET"), BUDGET_RESET);
+  for (int k = 0; k < NUM_MEMS; k++) reg_write(ra_mem_cfg(k), 0);
+  reg_write(ra("MODE"), 0);
+  reg_write(ra("SOFT_REPAIR"), 0);
+  reg_write(ra("RET_DELAY"), 0);
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+  tb_check(tb_cb.irq_done === 1'b0 && tb_cb.irq_fail === 1'b0 && tb_cb.irq_repair === 1'b0,
+           "an interrupt output is high with no run");
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
                        "retention_pause_cuts", "cmd_refusals",
-                       "budget_fit_cases"};
+                       "budget_fit_cases", "apb_register_sweep"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -762,6 +852,7 @@ task automatic run_cov_test(string name);
     "retention_pause_cuts": test_retention_pause_cuts();
     "cmd_refusals": test_cmd_refusals();
     "budget_fit_cases": test_budget_fit_cases();
+    "apb_register_sweep": test_apb_register_sweep();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
