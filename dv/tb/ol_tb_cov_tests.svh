@@ -837,11 +837,63 @@ task automatic test_apb_register_sweep();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Soft repair on a small memory: two failing rows in one window, a defective spare that fails
+// the rerun and later windows, a row with no spare left, and a walk that starts with both
+// spares taken by the fuse record
+
+task automatic soft_small_bring_up(int m, string path);
+  bring_up();
+  load_faults(path);
+  start_model_watch(m);
+  mark_fault_words(m);
+  isolate(m);
+  set_alg(ALG_ROM, 0, 0);
+  set_soft_repair(1'b1);
+  set_infield_group(1);
+  traffic_except(1 << m, 0.3);
+  start_rule_traffic(m, 0.4);
+  wait_check_enable(1'b1);
+  wait_cycles(50);
+endtask
+
+task automatic test_infield_soft_small();
+  int m;
+  int rows;
+  string lines[$];
+  m = small_mem();
+  rows = mem_words(m) >> mem_col_bits(m);
+
+  // Two rows in the window at base 0x3C, a third row far off, and a stuck spare cell under the
+  // first row's first word
+  lines.push_back($sformatf("%0d sa1 0x040.2", m));
+  lines.push_back($sformatf("%0d sa0 0x043.5", m));
+  lines.push_back($sformatf("%0d sa1 0x0%0h.1", m, (rows / 2 + 8) << mem_col_bits(m)));
+  lines.push_back($sformatf("%0d sa1 s0.0.%0d", m, mem_width(m) - 1));
+  write_fault_list(scratch_path("soft_small"), lines);
+  soft_small_bring_up(m, scratch_path("soft_small"));
+
+  run_soft(m);
+  tb_check(expect_verdict[m] == VERDICT_FAIL && (expect_soft[m] & MEMST_SOFT_EXHAUSTED) &&
+           olm_soft_count(m) == 2,
+           $sformatf("model predicts verdict %0d, soft bits 0x%0h and %0d spares", expect_verdict[m],
+                     expect_soft[m], olm_soft_count(m)));
+  tb_check(tb_cb.irq_repair === 1'b1, "irq_repair_o low after an exhausted soft repair");
+
+  // a second walk finds every spare taken
+  drain_traffic(m);
+  rule_hold[m] = 1'b0;
+  run_soft(m);
+  tb_check(olm_soft_count(m) == 0, "model takes a spare in the second walk");
+  finish_soft_test(m);
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
                        "retention_pause_cuts", "cmd_refusals",
-                       "budget_fit_cases", "apb_register_sweep"};
+                       "budget_fit_cases", "apb_register_sweep",
+                       "infield_soft_small"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -853,6 +905,7 @@ task automatic run_cov_test(string name);
     "cmd_refusals": test_cmd_refusals();
     "budget_fit_cases": test_budget_fit_cases();
     "apb_register_sweep": test_apb_register_sweep();
+    "infield_soft_small": test_infield_soft_small();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
