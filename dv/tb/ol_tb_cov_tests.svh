@@ -888,12 +888,198 @@ task automatic test_infield_soft_small();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// BIRA runs of a small memory, whole and cut by abort, rst_ni or mem_rst_ni around the analysis
+// and the load
+
+task automatic read_repair(int m, output tb_repair_t found, output bit [31:0] mem_status);
+  /*verilator no_inline_task*/
+  bit [31:0] word0;
+  bit [31:0] word1;
+  select_mem(m);
+  reg_read(ra("MEM_STATUS"), mem_status);
+  reg_read(ra("REPAIR_W0"), word0);
+  reg_read(ra("REPAIR_W1"), word1);
+  found = decode_repair(word0, word1);
+  tb_check(word1 == fuse_w1(found),
+           $sformatf("REPAIR_W1 0x%08h is not a valid record for REPAIR_W0 0x%08h", word1, word0));
+endtask
+
+function automatic bit repair_same(tb_repair_t a, tb_repair_t b);
+  /*verilator no_inline_task*/
+  return a.row0_en == b.row0_en && (!a.row0_en || a.row0 == b.row0) &&
+         a.row1_en == b.row1_en && (!a.row1_en || a.row1 == b.row1) && a.io_en == b.io_en &&
+         (!a.io_en || a.io == b.io);
+endfunction
+
+function automatic bit covers_kept_map(int m, tb_repair_t rep);
+  /*verilator no_inline_task*/
+  return olm_repair_covers(m, rep.row0_en, rep.row0, rep.row1_en, rep.row1, rep.io_en,
+                           rep.io) == 1;
+endfunction
+
+// Either the old repair stays with the analysed bits clear, or a repair that covers the model's
+// fail map was loaded with the analysed and repairable bits set
+task automatic check_cut_repair(int m, tb_repair_t old_rep, bit bits_may_show, string what);
+  /*verilator no_inline_task*/
+  tb_repair_t found;
+  bit [31:0] mem_status;
+  bit [2:0] bits;
+  read_repair(m, found, mem_status);
+  bits = mem_status[13:11];
+  if (repair_same(found, old_rep) && (bits == 3'b000 || !bits_may_show)) begin
+    $display("%s: old repair kept", what);
+  end else if (covers_kept_map(m, found) && (bits == 3'b011 || !bits_may_show)) begin
+    $display("%s: new repair %s loaded", what, repair_text(found));
+  end else begin
+    tb_fail($sformatf("%s: repair %s with BIRA bits %b, old repair %s", what, repair_text(found),
+                      bits, repair_text(old_rep)));
+  end
+  repair[m] = found;
+  model_repair(m);
+endtask
+
+// The cut lands after the last compare, so the first-fail records stand either way. A run that
+// ended before the cut keeps the model's verdict, and one cut in its analysis or load is
+// aborted. Within two cycles of the cut either can be seen.
+task automatic settle_cut_verdict(int m, longint cut_cycle);
+  /*verilator no_inline_task*/
+  bit [31:0] status;
+  bit aborted;
+  if (irq_done_rise < cut_cycle - 2) aborted = 1'b0;
+  else if (irq_done_rise > cut_cycle + 2) aborted = 1'b1;
+  else begin
+    select_mem(m);
+    reg_read(ra("MEM_STATUS"), status);
+    aborted = status[2:0] == VERDICT_ABORTED;
+  end
+  $display("cut at cycle %0d, done at %0d: %s", cut_cycle, irq_done_rise,
+           aborted ? "aborted" : "whole run");
+  if (!aborted) return;
+  expect_verdict[m] = VERDICT_ABORTED;
+  expect_any_fail = 1'b0;
+endtask
+
+task automatic test_bira_small_cuts();
+  int m;
+  int words[$];
+  int rows;
+  longint march_span;
+  string lines[$];
+  tb_repair_t found;
+  bit [31:0] mem_status;
+  m = small_mem();
+  rows = mem_words(m) >> mem_col_bits(m);
+  bring_up();
+  short_march_words(words);
+  load_program(0, words);
+  set_alg(ALG_RAM0);
+  isolate(m);
+  commit_idle();
+  traffic_except(1 << m, 0.3);
+
+  // a row with a two-bit word and two cells on one bit: repairable
+  lines.push_back($sformatf("%0d sa1 0x%0h.1", m, 8 << mem_col_bits(m)));
+  lines.push_back($sformatf("%0d sa0 0x%0h.2", m, 8 << mem_col_bits(m)));
+  lines.push_back($sformatf("%0d sa1 0x%0h.4", m, (rows / 4) << mem_col_bits(m)));
+  lines.push_back($sformatf("%0d sa0 0x%0h.4", m, ((rows / 2) << mem_col_bits(m)) | 1));
+  write_fault_list(scratch_path("bira_small"), lines);
+  load_faults(scratch_path("bira_small"));
+  monitors[m].test_cycles.delete();
+  monitors[m].record_test_cycles = 1'b1;
+  run_prod(1, CMD_BIRA);
+  march_span = monitors[m].test_cycles[$] - last_cmd_cycle;
+  monitors[m].record_test_cycles = 1'b0;
+  read_repair(m, found, mem_status);
+  tb_check(olm_bira_exhaustive(m) == 1, "model search finds the map unrepairable");
+  tb_check(mem_status[13:11] == 3'b011,
+           $sformatf("MEM_STATUS BIRA bits %b after a repairable map", mem_status[13:11]));
+  tb_check(covers_kept_map(m, found), {"BIRA repair ", repair_text(found), " leaves a fail"});
+  tb_check(tb_cb.irq_repair === 1'b0, "repair interrupt after a repairable map");
+  repair[m] = found;
+  model_repair(m);
+  release_mems(1 << m);
+  run_prod(1);
+  tb_check(expect_verdict[m] == VERDICT_PASS, "model fails the memory under its BIRA repair");
+  release_mems(1 << m);
+  $display("BIRA batch: last test operation %0d cycles after the start", march_span);
+
+  for (int cut = 0; cut < 6; cut++) begin
+    tb_repair_t old_rep;
+    longint cut_cycle;
+    int kind;
+    kind = cut % 3;
+    old_rep = repair[m];
+    predict_prod(1, CMD_BIRA);
+    clear_irq();
+    start_prod(1, CMD_BIRA);
+    wait_cycles(int'(march_span) + $urandom_range(0, (cut < 3) ? 40 : 500));
+    cut_cycle = cycle_now();
+    case (kind)
+      0: begin
+        reg_write(ra("CMD"), CMD_ABORT);
+        wait_done(4000);
+        settle_cut_verdict(m, apb.last_cycle);
+        check_run(0);
+        check_cut_repair(m, old_rep, 1'b1, $sformatf("abort at cycle %0d", cut_cycle));
+        release_mems(1 << m);
+      end
+      1: begin
+        pulse_rst($urandom_range(1, 8));
+        expect_state[m] = STATE_DIRTY;
+        scoreboards[m].expect_refused_reads = 1'b1;
+        wait_cycles(RESYNC_CYCLES + 600);
+        check_verdicts();
+        check_cut_repair(m, old_rep, 1'b0, $sformatf("rst_ni at cycle %0d", cut_cycle));
+        reg_expect(ra("MEM_STATUS"), 0, 32'h3800, "BIRA bits after rst_ni");
+        release_mems(1 << m);
+        reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+        load_program(0, words);
+        set_alg(ALG_RAM0);
+        isolate(m);
+        commit_idle();
+      end
+      default: begin
+        pulse_mem_rst($urandom_range(1, 8));
+        wait_all_ready(mem_rst_release_cycle);
+        wait_cycles(100);
+        wait_check_enable(1'b1);
+        wait_done(run_budget_cycles);
+        settle_cut_verdict(m, cut_cycle + 4);
+        check_run(0);
+        repair[m] = '{default: 0};
+        model_repair(m);
+        check_repair_words(m);
+      end
+    endcase
+  end
+
+  // three rows with two failing bits each: unrepairable, and the repair stays
+  lines.push_back($sformatf("%0d sa1 0x%0h.0", m, (rows / 3) << mem_col_bits(m)));
+  lines.push_back($sformatf("%0d sa1 0x%0h.3", m, (rows / 3) << mem_col_bits(m)));
+  lines.push_back($sformatf("%0d sa0 0x%0h.5", m, ((rows - 2) << mem_col_bits(m)) | 1));
+  lines.push_back($sformatf("%0d sa0 0x%0h.6", m, ((rows - 2) << mem_col_bits(m)) | 1));
+  write_fault_list(scratch_path("bira_small_bad"), lines);
+  clear_faults();
+  load_faults(scratch_path("bira_small_bad"));
+  run_prod(1, CMD_BIRA);
+  read_repair(m, found, mem_status);
+  tb_check(olm_bira_exhaustive(m) == 0, "model search finds three bad rows repairable");
+  tb_check(mem_status[13:11] == 3'b001,
+           $sformatf("MEM_STATUS BIRA bits %b after an unrepairable map", mem_status[13:11]));
+  tb_check(tb_cb.irq_repair === 1'b1, "no repair interrupt after an unrepairable map");
+  tb_check(repair_same(found, repair[m]),
+           {"repair changed to ", repair_text(found), " after an unrepairable map"});
+  release_mems(1 << m);
+  stop_traffic();
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
                        "retention_pause_cuts", "cmd_refusals",
                        "budget_fit_cases", "apb_register_sweep",
-                       "infield_soft_small"};
+                       "infield_soft_small", "bira_small_cuts"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -906,6 +1092,7 @@ task automatic run_cov_test(string name);
     "budget_fit_cases": test_budget_fit_cases();
     "apb_register_sweep": test_apb_register_sweep();
     "infield_soft_small": test_infield_soft_small();
+    "bira_small_cuts": test_bira_small_cuts();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
