@@ -155,6 +155,7 @@ task automatic tap_load_ir(bit [3:0] code);
   for (int i = 0; i < 4; i++) begin
     tap_step(i == 3 || i == pause_after, code[i]);
     if (i == pause_after && i != 3) begin
+      tap_step(1'b0, 1'b0);
       repeat ($urandom_range(0, 3)) tap_step(1'b0, 1'b0);
       tap_step(1'b1, 1'b0);
       tap_step(1'b0, 1'b0);
@@ -175,6 +176,7 @@ task automatic tap_scan_dr(int length);
   for (int i = 0; i < length; i++) begin
     tap_step(i == length - 1 || i == pause_after, $urandom);
     if (i == pause_after && i != length - 1) begin
+      tap_step(1'b0, 1'b0);
       repeat ($urandom_range(0, 3)) tap_step(1'b0, 1'b0);
       tap_step(1'b1, 1'b0);
       tap_step(1'b0, 1'b0);
