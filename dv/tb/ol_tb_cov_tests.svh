@@ -1076,12 +1076,157 @@ task automatic test_bira_small_cuts();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Reset input sequences: a pulse on rst_ni shorter than a cycle, rst_ni falling again just after
+// its release, rst_ni rising as mem_rst_ni falls, and a short pulse on mem_rst_ni
+
+// RET_DELAY holds a mark that only a controller reset clears
+task automatic mark_controller();
+  /*verilator no_inline_task*/
+  reg_write(ra("RET_DELAY"), 32'h5A5A_0000 | $urandom_range(16'hFFFF));
+endtask
+
+task automatic expect_controller_reset(string what);
+  /*verilator no_inline_task*/
+  after_controller_reset();
+  reg_expect(ra("RET_DELAY"), 0, 32'hFFFF_FFFF, {"RET_DELAY after ", what});
+  reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
+endtask
+
+// The clocking block samples pready_o just before an edge, so a first high sample means it rose
+// at the edge before. That edge must lie within six cycles of the release, and pready_o stays
+// high afterwards.
+task automatic check_pready_after(realtime low_time);
+  /*verilator no_inline_task*/
+  realtime released;
+  realtime rose;
+  int edges;
+  released = $realtime;
+  edges = 0;
+  do begin
+    @(tb_cb);
+    edges++;
+  end while (!tb_cb.pready && edges < 64);
+  rose = $realtime - CLK_PERIOD;
+  tb_check(edges > 1, "pready_o high at the first edge after a short rst_ni pulse");
+  $display("pready_o rose %0.3f ns after a %0.3f ns pulse on rst_ni ended", (rose - released) / 1ns,
+           low_time / 1ns);
+  if (rose - released > 6 * CLK_PERIOD)
+    tb_fail($sformatf("pready_o rose %0.3f ns after rst_ni was released, at most 6 cycles",
+                      (rose - released) / 1ns));
+  repeat (16) begin
+    @(tb_cb);
+    if (!tb_cb.pready) begin
+      tb_fail("pready_o fell again after a short rst_ni pulse");
+      break;
+    end
+  end
+endtask
+
+task automatic test_reset_sequences();
+  int m;
+  realtime glitch;
+  m = small_mem();
+  bring_up();
+  traffic_except(0, 0.3);
+
+  // pulses of rst_ni shorter than a clock cycle
+  repeat (3) begin
+    mark_controller();
+    @(tb_cb);
+    #($urandom_range(1_000, 6_000) * 1ps);
+    glitch = $urandom_range(300, 9_000) * 1ps;
+    $display("rst_ni pulse of %0.3f ns at cycle %0d", glitch / 1ns, cycle_now());
+    rst_n = 1'b0;
+    #(glitch);
+    rst_n = 1'b1;
+    check_pready_after(glitch);
+    wait_cycles(RESYNC_CYCLES + 50);
+    expect_controller_reset("a short rst_ni pulse");
+  end
+
+  // rst_ni falling again one to four cycles after its release
+  for (int gap = 1; gap <= 4; gap++) begin
+    mark_controller();
+    assert_at_random_phase(rst_n);
+    wait_cycles($urandom_range(2, 6));
+    release_at_random_phase(rst_n);
+    wait_cycles(gap - 1);
+    assert_at_random_phase(rst_n);
+    $display("rst_ni low again %0d cycles after its release", gap);
+    repeat ($urandom_range(2, 6)) begin
+      @(tb_cb);
+      if (tb_cb.pready) tb_fail("pready_o high while rst_ni is low");
+    end
+    release_at_random_phase(rst_n);
+    rst_release_cycle = cycle_now();
+    check_pready_rise();
+    wait_cycles(RESYNC_CYCLES + 50);
+    expect_controller_reset("rst_ni falling again");
+  end
+
+  // rst_ni rising in the cycle mem_rst_ni falls
+  repeat (3) begin
+    mark_controller();
+    assert_at_random_phase(rst_n);
+    wait_cycles($urandom_range(2, 6));
+    wait_check_enable(1'b0);
+    for (int k = 0; k < NUM_MEMS; k++) begin
+      scoreboards[k].forget_all();
+      scoreboards[k].expect_refused_reads = 1'b0;
+    end
+    @(tb_cb);
+    #($urandom_range(1_000, 14_000) * 1ps);
+    fork
+      begin
+        #($urandom_range(0, 1_500) * 1ps);
+        rst_n = 1'b1;
+      end
+      begin
+        #($urandom_range(0, 1_500) * 1ps);
+        mem_rst_n = 1'b0;
+      end
+    join
+    rst_release_cycle = cycle_now();
+    wait_cycles($urandom_range(2, 12));
+    release_at_random_phase(mem_rst_n);
+    mem_rst_release_cycle = cycle_now();
+    wait_all_ready(mem_rst_release_cycle);
+    wait_cycles(100);
+    wait_check_enable(1'b1);
+    expect_controller_reset("rst_ni rising as mem_rst_ni falls");
+  end
+
+  // a pulse on mem_rst_ni shorter than a clock cycle still reloads every repair
+  repeat (2) begin
+    wait_check_enable(1'b0);
+    for (int k = 0; k < NUM_MEMS; k++) begin
+      scoreboards[k].forget_all();
+      scoreboards[k].expect_refused_reads = 1'b0;
+    end
+    for (int k = 0; k < NUM_MEMS; k++) monitors[k].wait_limit = 4096;
+    @(tb_cb);
+    #($urandom_range(1_000, 6_000) * 1ps);
+    mem_rst_n = 1'b0;
+    #($urandom_range(300, 9_000) * 1ps);
+    mem_rst_n = 1'b1;
+    mem_rst_release_cycle = cycle_now();
+    wait_all_ready(mem_rst_release_cycle);
+    wait_cycles(100);
+    for (int k = 0; k < NUM_MEMS; k++) monitors[k].wait_limit = 4;
+    wait_check_enable(1'b1);
+  end
+  stop_traffic();
+  check_traffic_seen(all_mems_mask());
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
                        "retention_pause_cuts", "cmd_refusals",
                        "budget_fit_cases", "apb_register_sweep",
-                       "infield_soft_small", "bira_small_cuts"};
+                       "infield_soft_small", "bira_small_cuts",
+                       "reset_sequences"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -1095,6 +1240,7 @@ task automatic run_cov_test(string name);
     "apb_register_sweep": test_apb_register_sweep();
     "infield_soft_small": test_infield_soft_small();
     "bira_small_cuts": test_bira_small_cuts();
+    "reset_sequences": test_reset_sequences();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
