@@ -1220,13 +1220,79 @@ task automatic test_reset_sequences();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Commits written back to back while groups apply at window and element boundaries, so that a
+// commit meets an apply in the same cycle. Every value keeps the memory in its budget and the
+// memory is fault-free, so the runs pass whatever values apply where.
+
+task automatic commit_burst(bit offline);
+  /*verilator no_inline_task*/
+  bit [31:0] status;
+  reg_read(ra("STATUS"), status);
+  if (!(status & STATUS_WINDOW_PENDING)) set_soft_repair(!soft_enable);
+  if (!(status & STATUS_ALG_PENDING) && !offline) set_alg(ALG_ROM, $urandom_range(3), 0);
+  if (!(status & STATUS_POWER_PENDING)) set_budget($urandom_range(2, 255));
+  repeat ($urandom_range(4, 12)) reg_write(ra("CMD"), CMD_COMMIT);
+endtask
+
+task automatic test_commit_burst_boundaries();
+  int m;
+  bit [31:0] status;
+  int bursts;
+  m = small_mem();
+  soft_bring_up(m, "", 1'b0, 0.3);
+  isolate(m, 1, 2);
+  set_infield_group(1);
+
+  drain_traffic(m);
+  predict_soft(m);
+  rule_hold[m] = 1'b0;
+  clear_irq();
+  start_soft_walk();
+  bursts = 0;
+  while (irq_done_rise < 0 && bursts < 400) begin
+    commit_burst(1'b0);
+    bursts++;
+  end
+  wait_done(run_budget_cycles);
+  $display("%0d commit bursts during the walk", bursts);
+  check_run(0);
+  end_moves(m);
+  tb_check(expect_verdict[m] == VERDICT_PASS, "model predicts no pass for a fault-free memory");
+
+  // offline, where the power group applies at element boundaries
+  drain_traffic(m);
+  stop_rule_traffic();
+  predict_prod(1, 0);
+  clear_irq();
+  start_prod(1, 0);
+  bursts = 0;
+  while (irq_done_rise < 0 && bursts < 400) begin
+    commit_burst(1'b1);
+    bursts++;
+  end
+  wait_done(run_budget_cycles);
+  $display("%0d commit bursts during the production run", bursts);
+  scoreboards[m].expect_refused_reads = 1'b1;
+  check_run(0);
+  release_mems(1 << m);
+  for (int polls = 0; polls < 100; polls++) begin
+    reg_read(ra("STATUS"), status);
+    if (!(status & 32'hF00)) break;
+  end
+  tb_check(!(status & 32'hF00), $sformatf("groups still pending with the block idle, 0x%08h",
+                                          status));
+  stop_traffic();
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
                        "retention_pause_cuts", "cmd_refusals",
                        "budget_fit_cases", "apb_register_sweep",
                        "infield_soft_small", "bira_small_cuts",
-                       "reset_sequences"};
+                       "reset_sequences",
+                       "commit_burst_boundaries"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -1241,6 +1307,7 @@ task automatic run_cov_test(string name);
     "infield_soft_small": test_infield_soft_small();
     "bira_small_cuts": test_bira_small_cuts();
     "reset_sequences": test_reset_sequences();
+    "commit_burst_boundaries": test_commit_burst_boundaries();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
