@@ -370,7 +370,8 @@ task automatic start_walk_and_wait(int m, int delay);
            $sformatf("walk of memory %0d over after %0d cycles, before its cut", m, delay));
 endtask
 
-task automatic test_infield_walk_cuts();
+// Part 0 cuts the walk by aborts, part 1 by power commits and the two core resets
+task automatic test_infield_walk_cuts(int part);
   int m;
   longint walk_cycles;
   int cuts;
@@ -388,7 +389,7 @@ task automatic test_infield_walk_cuts();
   tb_check(expect_verdict[m] == VERDICT_PASS, "model predicts no pass for a fault-free memory");
 
   // aborts
-  cuts = 8;
+  cuts = (part == 0) ? 8 : 0;
   for (int k = 0; k < cuts; k++) begin
     int delay;
     delay = int'((walk_cycles - 400) * k / cuts) + $urandom_range(30, int'(walk_cycles / cuts));
@@ -405,6 +406,11 @@ task automatic test_infield_walk_cuts();
     wait_cycles(20);
     end_moves(m);
     check_service_state(m, $sformatf("after the abort %0d cycles into the walk", delay));
+  end
+
+  if (part == 0) begin
+    finish_soft_test(m);
+    return;
   end
 
   // a power commit that keeps the memory in the budget, then one that puts it over
@@ -1287,19 +1293,18 @@ endtask
 //-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
-  return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_cuts",
-                       "retention_pause_cuts", "cmd_refusals",
-                       "budget_fit_cases", "apb_register_sweep",
-                       "infield_soft_small", "bira_small_cuts",
-                       "reset_sequences",
-                       "commit_burst_boundaries"};
+  return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_aborts",
+                       "infield_walk_interrupts", "retention_pause_cuts", "cmd_refusals",
+                       "budget_fit_cases", "apb_register_sweep", "infield_soft_small",
+                       "bira_small_cuts", "reset_sequences", "commit_burst_boundaries"};
 endfunction
 
 task automatic run_cov_test(string name);
   case (name)
     "tap_state_walk": test_tap_state_walk();
     "tap_overrun_reset": test_tap_overrun_reset();
-    "infield_walk_cuts": test_infield_walk_cuts();
+    "infield_walk_aborts": test_infield_walk_cuts(0);
+    "infield_walk_interrupts": test_infield_walk_cuts(1);
     "retention_pause_cuts": test_retention_pause_cuts();
     "cmd_refusals": test_cmd_refusals();
     "budget_fit_cases": test_budget_fit_cases();
@@ -1310,4 +1315,5 @@ task automatic run_cov_test(string name);
     "commit_burst_boundaries": test_commit_burst_boundaries();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
+  $display("%s ended at cycle %0d", name, cycle_now());
 endtask
