@@ -313,6 +313,29 @@ task automatic test_tap_overrun_reset();
   $display("back-to-back accesses: %0d second updates dropped as overrun, %0d executed",
            overruns, executed);
 
+  // trst_ni while the access of a completed Update-DR is in flight: the write still lands
+  for (int i = 0; i < 4; i++) begin
+    bit [31:0] value;
+    bit [63:0] captured;
+    value = $urandom;
+    fork
+      jtag.shift_dr(ol_jtag_driver::access_word(1'b1, 1'b1, 12'(ra("RET_DELAY")), value),
+                    ACCESS_BITS, captured, 1);
+      begin
+        @(jtag.update_dr);
+        #(i * tck_period / 2 + 1ns);
+        jtag_if.trst_n = 1'b0;
+        #(2 * tck_period);
+        jtag_if.trst_n = 1'b1;
+      end
+    join
+    jtag.leave_reset();
+    jtag.select(IR_ACCESS);
+    wait_cycles(40);
+    reg_expect(ra("RET_DELAY"), value, 32'hFFFF_FFFF,
+               $sformatf("RET_DELAY written through the TAP before trst_ni, case %0d", i));
+  end
+
   // an access started while rst_ni is low does nothing
   reg_write(ra("RET_DELAY"), 32'h1234_5678);
   assert_at_random_phase(rst_n);
