@@ -2001,6 +2001,93 @@ fixed.
        after the Update-DR. The pop is lost before the Update-DR, and after it exactly one
        entry goes. The other instances keep their registers and their run throughout.
      - passing
+   * - ``tap_state_walk``
+     - 1, 16
+     - A reference TAP in the testbench follows every TCK cycle and predicts ``tdo_en_o`` and
+       TDO. Each of the sixteen instruction codes is loaded once, with a stop in Pause-IR, and
+       its data register is scanned past its length with a stop in Pause-DR (IDCODE, the ACCESS
+       capture, BYPASS for the other fourteen). Then 2,500 cycles of random TMS with runs of five
+       ones, and ``trst_ni`` now and then in the last part. Every state and code must be reached,
+       and an access works afterwards.
+     - passing
+   * - ``tap_overrun_reset``
+     - 1, 16
+     - A write, then a second Update-DR five TCK cycles later that carries a read of ``ID``. Either
+       the capture shows overrun and the second access was dropped, or it read the ID. The flag
+       clears at that capture, and the write landed. Then ``trst_ni`` half a TCK cycle to two
+       cycles after the Update-DR of a write, which still lands. Finally a write and a read while
+       ``rst_ni`` is low report not-ready with the reset flag, and the write is lost.
+     - passing
+   * - ``infield_walk_aborts``
+     - 1, 16
+     - A whole walk of memory 1 (memory 0 in the one-memory build) under traffic checked by the
+       model, then eight walks aborted at points spread over its length. Each gives the aborted
+       verdict with the memory in service and every read correct.
+     - passing
+   * - ``infield_walk_interrupts``
+     - 1, 16
+     - The same memory: a power commit in the walk that keeps it in the budget (pass) and one
+       that puts it over (cancelled), then ``rst_ni`` and ``mem_rst_ni`` in a walk, and a whole
+       walk at the end.
+     - passing
+   * - ``retention_pause_cuts``
+     - 1, 16
+     - The retention program on a small memory with two retention cells: pauses of 0 and 1 cycle
+       pass, a pause past the hold time fails with a fail log. March C- with the retention option
+       and a checked signature, and with a fail log. Then abort, ``rst_ni`` and ``mem_rst_ni``
+       inside a pause of 8,000 cycles.
+     - passing
+   * - ``cmd_refusals``
+     - 1, 16
+     - While ``mem_rst_ni`` is low, a production and an in-field start stay pending, a second
+       start of each and a run value of 3 are refused. An abort clears both, and no run follows.
+       During a retention run, writes that combine a commit or an abort with a run value of 3 or
+       a pending start, or lack a strobe, are refused and neither commit nor abort takes effect.
+     - passing
+   * - ``budget_fit_cases``
+     - 16
+     - Memories 1, 5, 7, 11 and 14 with weights 2, 9, 3, 1 and 4 under a budget of 6: memory 5 is
+       skipped and the others run in two batches. Then a power commit in the first batch lowers
+       the budget, moves memory 7 out of the group, or raises the budget. Members that no longer
+       fit in index order or have left the group are cancelled.
+     - passing
+   * - ``apb_register_sweep``
+     - 1, 16
+     - Every read-write register, reset values first, then four rounds of random data with random
+       byte strobes, read back field by field. Misaligned addresses are refused and change
+       nothing, a microcode write without every strobe is refused, and the write-one-to-clear
+       registers clear nothing that is not set.
+     - passing
+   * - ``infield_soft_small``
+     - 1, 16
+     - Soft repair on memory 1: two failing rows in one window take both spares, a stuck cell in
+       spare row 0 fails the rerun and later windows, and a third row finds no spare left. The
+       verdict, soft-repair bits, interrupt and repair against the model, and a second walk that
+       takes no spare.
+     - passing
+   * - ``bira_small_cuts``
+     - 1, 16
+     - A BIRA run of a small memory with a two-bit word and two cells on one bit, whose repair
+       must cover the model's fail map, then a run that passes under it. Six more BIRA runs cut by
+       abort, ``rst_ni`` or ``mem_rst_ni`` between the last compare and the end of the load. Each
+       keeps the old repair with the analysed bits clear or loads a covering one with them set,
+       and ``mem_rst_ni`` brings back the fuse repair. Last, a map with three two-bit rows is
+       unrepairable and the repair stays.
+     - passing
+   * - ``reset_sequences``
+     - 1, 16
+     - Pulses of 0.3 to 9 ns on ``rst_ni`` reset the controller, with ``pready_o`` low at the next
+       edge and high again within six cycles of the pulse. ``rst_ni`` falling again one to four
+       cycles after its release, ``rst_ni`` rising as ``mem_rst_ni`` falls, and short pulses on
+       ``mem_rst_ni`` after which every collar is ready within 2,048 cycles.
+     - passing
+   * - ``commit_burst_boundaries``
+     - 1, 16
+     - Commits written back to back through a walk of memory 1 and an offline run, each after a
+       change to ``SOFT_REPAIR``, the background or ``BUDGET`` of a group that is not pending, so
+       commits meet the applies at window and element boundaries. Both runs pass and no group
+       stays pending.
+     - passing
 Soak
 ~~~~
 
@@ -2177,7 +2264,9 @@ target alone would not have caught it.
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-These cases have no test: the TAP overrun flag (at 16 MHz a second access cannot arrive while one is in
-flight), ``SW_REPAIR`` refused while a repair is busy (busy only on the repair window path), an
-abort with no run active clearing a pending request, and ``MEM_CFG`` or ``MEM_SEL`` beyond
-``NUM_MEMS`` in the one-memory build, whose behaviour the specification leaves open.
+These cases have no test: ``SW_REPAIR`` refused while a repair is busy (busy only on the repair
+window path), and ``MEM_CFG`` or ``MEM_SEL`` beyond ``NUM_MEMS`` in the one-memory build, whose
+behaviour the specification leaves open. The TAP overrun flag is reached by
+``tap_overrun_reset``, because a second Update-DR five TCK cycles after the first meets the
+access in flight, and an abort with no run active by ``cmd_refusals``, whose starts stay pending
+while ``mem_rst_ni`` holds the collars.
