@@ -2088,6 +2088,13 @@ fixed.
        commits meet the applies at window and element boundaries. Both runs pass and no group
        stays pending.
      - passing
+   * - ``infield_sw_repair_small``
+     - 1, 16
+     - A walk of memory 1 under traffic checked by the model. A free-row request for memory 11 is
+       served at a window boundary of the walk, and then one for row 4 of memory 1 once the walk
+       has passed it, which runs its own repair window. Both end done, the rows read back and
+       the walk passes.
+     - passing
 Soak
 ~~~~
 

@@ -1314,12 +1314,67 @@ task automatic test_commit_burst_boundaries();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Software repairs served at window boundaries of a walk of memory 1: a row of another memory,
+// then a row of the walked memory that the walk has already passed
+
+task automatic test_infield_sw_repair_small();
+  int m;
+  int other;
+  int row;
+  int entry;
+  int from;
+  m = small_mem();
+  other = (NUM_MEMS > 1) ? 11 : -1;
+  soft_bring_up(m, "", 1'b0, 0.5, other);
+
+  drain_traffic(m);
+  predict_soft(m);
+  clear_irq();
+  start_soft_walk();
+  rule_hold[m] = 1'b0;
+
+  if (other >= 0) begin
+    row = $urandom_range((mem_words(other) >> mem_col_bits(other)) - 1);
+    while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h020) @(tb_cb);
+    sw_repair_request(other, row, entry);
+    tb_check(entry == 0, "model does not take entry 0 of the other memory");
+    wait_swrep_done(other, row, entry);
+    tb_check(irq_done_rise < 0, "walk ended before the other memory's repair was served");
+    check_repair_outputs(other, "after the repair beside the walk");
+    end_moves(other);
+  end
+
+  // row 4 lies behind the live window once the walk saves word 0x40
+  row = 4;
+  while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h040) @(tb_cb);
+  from = test_op_addrs[m].size();
+  sw_repair_request(m, row, entry);
+  tb_check(entry == 0, "model does not take entry 0");
+  wait_swrep_done(m, row, entry);
+  wait_done(run_budget_cycles);
+  check_run(0);
+  wait_cycles(20);
+  end_moves(m);
+  tb_check(restores_in_row(m, row, from) >= 1, "no repair window for a row behind the walk");
+  check_repair_outputs(m, "after the walk");
+  check_repair_words(m);
+  drain_traffic(m);
+  check_row_reads(m, row);
+  if (other >= 0) begin
+    drain_traffic(other);
+    check_repair_words(other);
+  end
+  finish_soft_test(m);
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_aborts",
                        "infield_walk_interrupts", "retention_pause_cuts", "cmd_refusals",
                        "budget_fit_cases", "apb_register_sweep", "infield_soft_small",
-                       "bira_small_cuts", "reset_sequences", "commit_burst_boundaries"};
+                       "bira_small_cuts", "reset_sequences", "commit_burst_boundaries",
+                       "infield_sw_repair_small"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -1336,6 +1391,7 @@ task automatic run_cov_test(string name);
     "bira_small_cuts": test_bira_small_cuts();
     "reset_sequences": test_reset_sequences();
     "commit_burst_boundaries": test_commit_burst_boundaries();
+    "infield_sw_repair_small": test_infield_sw_repair_small();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
   $display("%s ended at cycle %0d", name, cycle_now());
