@@ -2078,8 +2078,9 @@ fixed.
      - 1, 16
      - Pulses of 0.3 to 9 ns on ``rst_ni`` reset the controller, with ``pready_o`` low at the next
        edge and high again within six cycles of the pulse. ``rst_ni`` falling again one to four
-       cycles after its release, ``rst_ni`` rising as ``mem_rst_ni`` falls, and short pulses on
-       ``mem_rst_ni`` after which every collar is ready within 2,048 cycles.
+       cycles after its release, an APB read whose setup phase falls into the reset and which
+       completes with the ID after the release, ``rst_ni`` rising as ``mem_rst_ni`` falls, and
+       short pulses on ``mem_rst_ni`` after which every collar is ready within 2,048 cycles.
      - passing
    * - ``commit_burst_boundaries``
      - 1, 16

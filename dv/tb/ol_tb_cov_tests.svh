@@ -1193,6 +1193,25 @@ task automatic test_reset_sequences();
     expect_controller_reset("rst_ni falling again");
   end
 
+  // an APB read whose setup phase falls into the reset waits and then completes
+  repeat (2) begin
+    mark_controller();
+    assert_at_random_phase(rst_n);
+    wait_cycles($urandom_range(2, 5));
+    apb.max_wait = 64;
+    fork
+      reg_expect(ra("ID"), ID_VALUE, 32'hFFFF_FFFF, "ID read started while rst_ni is low");
+      begin
+        wait_cycles($urandom_range(1, 4));
+        release_at_random_phase(rst_n);
+      end
+    join
+    $display("APB read started in the reset waited %0d cycles", apb.last_wait);
+    apb.max_wait = 0;
+    wait_cycles(RESYNC_CYCLES + 50);
+    expect_controller_reset("an APB read across the release");
+  end
+
   // rst_ni rising in the cycle mem_rst_ni falls
   repeat (3) begin
     mark_controller();
