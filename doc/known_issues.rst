@@ -85,6 +85,11 @@ Weaknesses
    * - No sign-off DRC or LVS of the layout
      - ``make pnr`` checks the router's own DRC only. The PDK's DRC and LVS decks are not run on
        the merged GDS.
+   * - A start beside a commit in one ``CMD`` write is not tested
+     - The interface specification (Registers) refuses "a start while a commit of the same write
+       is refused", which can be read as a start next to any commit or only next to a commit that
+       is itself refused, and no commit refusal is described. ``cmd_refusals`` checks the other
+       refusals of ``CMD`` and that a refused write applies neither its commit nor its abort.
 
 Failing tests
 -------------
