@@ -2096,6 +2096,12 @@ fixed.
        has passed it, which runs its own repair window. Both end done, the rows read back and
        the walk passes.
      - passing
+   * - ``first_fail_tie``
+     - 16
+     - Memories 1 and 10, both without register stages, in one batch with a stuck cell at the same
+       address, so their first fails come back in the same cycle. ``STATUS`` names memory 1, the
+       lower index.
+     - passing
 Soak
 ~~~~
 

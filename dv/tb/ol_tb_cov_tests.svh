@@ -1387,13 +1387,43 @@ task automatic test_infield_sw_repair_small();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Two memories without register stages whose first fails come back in the same cycle: the
+// lower index is the first failing memory
+
+task automatic test_first_fail_tie();
+  int members[2] = '{1, 10};
+  string lines[$];
+  int addr;
+  if (NUM_MEMS < 16) begin
+    tb_fail("first_fail_tie needs the sixteen-memory build");
+    return;
+  end
+  bring_up();
+  addr = $urandom_range(mem_words(members[0]) - 1);
+  foreach (members[i]) lines.push_back($sformatf("%0d sa1 0x%0h.0", members[i], addr));
+  write_fault_list(scratch_path("first_fail_tie"), lines);
+  load_faults(scratch_path("first_fail_tie"));
+  for (int k = 0; k < NUM_MEMS; k++) set_mem_cfg(k, 1, 0);
+  foreach (members[i]) set_mem_cfg(members[i], 1, 1);
+  set_alg(ALG_ROM, 0, $urandom_range(1));
+  commit_idle();
+  traffic_except(group_mask(1), 0.3);
+  run_prod(1);
+  tb_check(run_batches.size() == 1 && expect_first_valid && expect_first_mem == members[0],
+           "the plan does not put both memories in one batch with memory 1 first");
+  release_mems(group_mask(1));
+  stop_traffic();
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_aborts",
                        "infield_walk_interrupts", "retention_pause_cuts", "cmd_refusals",
                        "budget_fit_cases", "apb_register_sweep", "infield_soft_small",
                        "bira_small_cuts", "reset_sequences", "commit_burst_boundaries",
-                       "infield_sw_repair_small"};
+                       "infield_sw_repair_small",
+                       "first_fail_tie"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -1411,6 +1441,7 @@ task automatic run_cov_test(string name);
     "reset_sequences": test_reset_sequences();
     "commit_burst_boundaries": test_commit_burst_boundaries();
     "infield_sw_repair_small": test_infield_sw_repair_small();
+    "first_fail_tie": test_first_fail_tie();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
   $display("%s ended at cycle %0d", name, cycle_now());
