@@ -1081,7 +1081,11 @@ The list holds every unit-testbench test and sixteen top-level tests at ``NUM_ME
 with the seed of its first line in ``dv/tests/tests.list``. The top-level tests were picked to
 reach every block of the design: the March engine and its faults, microcode, registers over APB
 and JTAG, resets, the fuse load, BIRA, in-field runs with soft repair, software repair and the
-soak test. A top-level test runs about ten times slower in the unoptimised coverage build than in
+soak test. A second block of the list holds the directed corner tests (``tap_state_walk`` to
+``first_fail_tie`` in the table of tests) and six short tests that reach the meeting of APB and
+TAP accesses, a full fail FIFO and software repair paths. The corner tests work on the small
+memories of the default ``GEOM`` (mostly memory 1, 256 words of 8 bits), so that each stays
+under about 45,000 cycles and fits the run limit of the unoptimised build. A top-level test runs about ten times slower in the unoptimised coverage build than in
 the simulator (``commit_last_element`` took 187 s against 19 s), so the full list of 94
 top-level tests would take about forty minutes on eight cores. The one-memory build is left
 out. Its RTL is the same code at a smaller size, and a second top-level build would add its
@@ -1096,7 +1100,12 @@ all instances of a module together: a line counts as hit when any block that con
 in any instance, and a branch is each arm of an ``if`` or ``case`` that Verilator counts. The
 testbenches, models and bound checkers are excluded in ``dv/coverage/ol_coverage.vlt``, so
 the figures are of ``rtl/`` only. Lines whose text is listed in ``dv/coverage/exclusions.tsv``
-leave the counts, each with its reason. The target is 90% of lines and 90% of branches in every
+leave the counts, each with its reason. Only lines that no input reaches in the measured build
+are listed: the two constant functions that build ``GEOM_MIXED`` and the ROM banks at
+elaboration, default arms of cases that name every value of their state register, and the test
+for unused memories, which is constant at ``NUM_MEMS`` 16. A line is matched by its text, so an
+unreachable line whose text also stands on a reachable line of the same file stays in the
+counts (for example the assignment under that test in ``ol_sched_collars``). The target is 90% of lines and 90% of branches in every
 file and in total. A figure below it must be named in ``doc/known_issues.rst``, or the target
 fails. A missing tool, a failed build or run, or a line of the merged file that the script
 cannot read also fails it. The report ends with every cover statement, the ``OL_COVER``
