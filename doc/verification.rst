@@ -2111,6 +2111,13 @@ fixed.
        address, so their first fails come back in the same cycle. ``STATUS`` names memory 1, the
        lower index.
      - passing
+   * - ``abort_at_start``
+     - 1, 16
+     - An abort written zero to three cycles after a production start, twelve times. A memory
+       that was claimed ends aborted and dirty, one that was not keeps the none verdict in
+       service, and the done interrupt comes either way. In the last run of the list the abort
+       right behind the start met the batch before its claim, and the later ones after it.
+     - passing
 Soak
 ~~~~
 

@@ -1416,6 +1416,54 @@ task automatic test_first_fail_tie();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// An abort written right behind a production start, so that it meets the batch being formed or
+// claimed. A memory that was claimed ends aborted and dirty, one that was not keeps the none
+// verdict and stays in service, and the done interrupt comes either way.
+
+task automatic test_abort_at_start();
+  int m;
+  bit [31:0] status;
+  int outcomes[2];
+  m = small_mem();
+  bring_up();
+  isolate(m);
+  commit_idle();
+  traffic_except(0, 0.3);
+  outcomes = '{0, 0};
+  for (int i = 0; i < 12; i++) begin
+    int gap;
+    gap = i % 4;
+    clear_irq();
+    start_prod(1, 0);
+    wait_cycles(gap);
+    reg_write(ra("CMD"), CMD_ABORT);
+    wait_done(4000);
+    select_mem(m);
+    reg_read(ra("MEM_STATUS"), status);
+    $display("abort %0d cycles after the start: verdict %0d, state %0d", gap, status[2:0],
+             status[6:4]);
+    if (status[2:0] == VERDICT_ABORTED) begin
+      outcomes[1]++;
+      tb_check(status[6:4] == STATE_DIRTY, "aborted memory is not dirty");
+      scoreboards[m].expect_refused_reads = 1'b1;
+    end else begin
+      outcomes[0]++;
+      tb_check(status[2:0] == VERDICT_NONE && status[6:4] == STATE_SERVICE,
+               $sformatf("memory %0d after an abort at the start: verdict %0d state %0d", m,
+                         status[2:0], status[6:4]));
+    end
+    reg_expect(ra("STATUS"), 0, STATUS_RUN_ACTIVE | STATUS_PROD_PENDING, "STATUS after the abort");
+    reg_expect(ra("IRQ_STATUS"), IRQ_DONE, IRQ_DONE | IRQ_FAIL, "IRQ_STATUS after the abort");
+    release_mems(1 << m);
+    scoreboards[m].expect_refused_reads = 1'b0;
+    wait_cycles(RELEASE_SLACK);
+  end
+  $display("aborts at the start: %0d before the claim, %0d after it", outcomes[0], outcomes[1]);
+  stop_traffic();
+  check_traffic_seen(all_mems_mask());
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_aborts",
@@ -1423,7 +1471,7 @@ function automatic bit is_cov_test(string name);
                        "budget_fit_cases", "apb_register_sweep", "infield_soft_small",
                        "bira_small_cuts", "reset_sequences", "commit_burst_boundaries",
                        "infield_sw_repair_small",
-                       "first_fail_tie"};
+                       "first_fail_tie", "abort_at_start"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -1442,6 +1490,7 @@ task automatic run_cov_test(string name);
     "commit_burst_boundaries": test_commit_burst_boundaries();
     "infield_sw_repair_small": test_infield_sw_repair_small();
     "first_fail_tie": test_first_fail_tie();
+    "abort_at_start": test_abort_at_start();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
   $display("%s ended at cycle %0d", name, cycle_now());
