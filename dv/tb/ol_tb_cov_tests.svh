@@ -1,4 +1,4 @@
-// Directed tests for corners that the other tests reach rarely, included in tb
+// Directed corner tests, included in tb
 
 //-------------------------------------------------------------------------------------------------
 // Reference TAP
@@ -57,7 +57,7 @@ function automatic tap_state_e tap_next(tap_state_e state, bit tms);
   endcase
 endfunction
 
-// IDCODE, ACCESS, and BYPASS for every other code
+// Data register length
 function automatic int tap_dr_bits(bit [3:0] ir);
   /*verilator no_inline_task*/
   if (ir == IR_IDCODE) return IDCODE_BITS;
@@ -65,7 +65,7 @@ function automatic int tap_dr_bits(bit [3:0] ir);
   return 1;
 endfunction
 
-// The capture of an ACCESS scan after a completed, accepted read of ID
+// ACCESS capture after a read of ID
 function automatic bit [63:0] access_capture_after_id();
   /*verilator no_inline_task*/
   bit [63:0] word;
@@ -81,9 +81,9 @@ function automatic void tap_model_reset();
   tap_ir = IR_IDCODE;
 endfunction
 
-// One TCK cycle. TDO and its enable are sampled a quarter period after the falling edge, where
-// both have settled for the current state. TDI is forced to zero while an ACCESS word shifts, so
-// that no Update-DR of the walk carries the valid bit.
+// One TCK cycle. TDO and its enable are sampled a quarter period after the falling edge, once
+// both have settled. TDI is held at zero while an ACCESS word shifts, so that no Update-DR of the
+// walk starts an access.
 task automatic tap_step(bit tms, bit tdi);
   /*verilator no_inline_task*/
   bit shifting;
@@ -129,7 +129,7 @@ task automatic tap_step(bit tms, bit tdi);
   tap_state_hits[tap_state]++;
 endtask
 
-// Shortest TMS path from the model's state to Run-Test/Idle
+// Back to Run-Test/Idle
 task automatic tap_to_idle();
   /*verilator no_inline_task*/
   int guard;
@@ -143,7 +143,7 @@ task automatic tap_to_idle();
   if (tap_state != TAP_IDLE) tb_fail($sformatf("TAP walk stuck in %s", tap_state.name()));
 endtask
 
-// Instruction scan from Run-Test/Idle with a pause after a random bit
+// Instruction scan with a pause
 task automatic tap_load_ir(bit [3:0] code);
   /*verilator no_inline_task*/
   int pause_after;
@@ -165,7 +165,7 @@ task automatic tap_load_ir(bit [3:0] code);
   tap_step(1'b0, 1'b0);
 endtask
 
-// Data scan of random bits from Run-Test/Idle with a pause in the middle
+// Data scan with a pause
 task automatic tap_scan_dr(int length);
   /*verilator no_inline_task*/
   int pause_after;
@@ -204,7 +204,7 @@ task automatic tap_trst_pulse();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Every TAP state and instruction code, checked bit by bit against the reference TAP
+// Every TAP state and instruction
 task automatic test_tap_state_walk();
   bit [31:0] data;
   int codes[$];
@@ -217,12 +217,12 @@ task automatic test_tap_state_walk();
   foreach (tap_state_hits[i]) tap_state_hits[i] = 0;
   foreach (tap_ir_hits[i]) tap_ir_hits[i] = 0;
 
-  // from Test-Logic-Reset by TMS, so the model starts in step with the TAP
+  // start in step with the TAP
   tap_model_reset();
   repeat (5) tap_step(1'b1, 1'b0);
   tap_step(1'b0, 1'b0);
 
-  // each code once, with its data register scanned past its length
+  // each code once
   for (int code = 0; code < 16; code++) codes.push_back(code);
   codes.shuffle();
   foreach (codes[i]) begin
@@ -230,7 +230,7 @@ task automatic test_tap_state_walk();
     tap_scan_dr(tap_dr_bits(4'(codes[i])) + $urandom_range(1, 12));
   end
 
-  // random walk with runs of five TMS ones, and trst_ni now and then in its last part
+  // random walk
   for (int i = 0; i < 2500; i++) begin
     if ($urandom_range(60) == 0) repeat (5) tap_step(1'b1, $urandom);
     else if (i > 2000 && $urandom_range(100) == 0) tap_trst_pulse();
@@ -246,7 +246,7 @@ task automatic test_tap_state_walk();
   foreach (tap_ir_hits[code])
     tb_check(tap_ir_hits[code] > 0, $sformatf("the walk never loaded instruction %b", 4'(code)));
 
-  // the host's own view of the TAP again, and registers still reachable
+  // host back in charge
   jtag.ir = tap_ir;
   jtag.select(IR_ACCESS);
   jtag_write(ra("RET_DELAY"), 32'h0BAD_CAFE);
@@ -255,11 +255,11 @@ task automatic test_tap_state_walk();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Update-DR while an access is in flight, and accesses while the controller is in reset
+// Overrun, trst_ni and rst_ni against TAP accesses
 
-// A write of RET_DELAY, then a second Update-DR five TCK cycles later. The second word shifts a
-// single bit into the capture, so it carries the valid bit over the captured flags: with no error
-// and no overrun pending that is a read of address 0, the ID register.
+// A write of RET_DELAY, then a second Update-DR five TCK cycles later. The second scan shifts
+// one bit, so its valid bit lands over the captured flags. With no error and no overrun pending,
+// that makes a read of address 0 (ID).
 task automatic tap_back_to_back(bit [31:0] value, output jtag_result_t result);
   /*verilator no_inline_task*/
   bit tdo;
@@ -313,7 +313,7 @@ task automatic test_tap_overrun_reset();
   $display("back-to-back accesses: %0d second updates dropped as overrun, %0d executed",
            overruns, executed);
 
-  // trst_ni while the access of a completed Update-DR is in flight: the write still lands
+  // trst_ni with a write in flight
   for (int i = 0; i < 4; i++) begin
     bit [31:0] value;
     bit [63:0] captured;
@@ -336,7 +336,7 @@ task automatic test_tap_overrun_reset();
                $sformatf("RET_DELAY written through the TAP before trst_ni, case %0d", i));
   end
 
-  // an access started while rst_ni is low does nothing
+  // accesses in rst_ni
   reg_write(ra("RET_DELAY"), 32'h1234_5678);
   assert_at_random_phase(rst_n);
   wait_cycles(8);
@@ -357,9 +357,9 @@ task automatic test_tap_overrun_reset();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// In-field walks of a small memory cut at points spread over the walk
+// Cut in-field walks
 
-// A fault list for one memory, written at run time to the scratch folder
+// Scratch fault lists
 task automatic write_fault_list(string path, string lines[$]);
   /*verilator no_inline_task*/
   int file;
@@ -380,8 +380,7 @@ function automatic string scratch_path(string name);
   return $sformatf("%s/%s_m%0d_s%0d.faults", scratch, name, NUM_MEMS, test_seed);
 endfunction
 
-// Starts a walk of memory m and returns once it has run the given number of cycles, or fails
-// when the walk ended first
+// Walk under way for delay cycles
 task automatic start_walk_and_wait(int m, int delay);
   /*verilator no_inline_task*/
   bit [31:0] status;
@@ -393,7 +392,7 @@ task automatic start_walk_and_wait(int m, int delay);
            $sformatf("walk of memory %0d over after %0d cycles, before its cut", m, delay));
 endtask
 
-// Part 0 cuts the walk by aborts, part 1 by power commits and the two core resets
+// Part 0 aborts, part 1 commits and resets
 task automatic test_infield_walk_cuts(int part);
   int m;
   longint walk_cycles;
@@ -405,7 +404,7 @@ task automatic test_infield_walk_cuts(int part);
   set_alg(ALG_ROM, $urandom_range(3), $urandom_range(1));
   set_infield_group(1);
 
-  // a whole walk sets the length that the cuts spread over
+  // whole walk for its length
   rule_hold[m] = 1'b0;
   run_soft(m);
   walk_cycles = last_run_cycles;
@@ -436,7 +435,7 @@ task automatic test_infield_walk_cuts(int part);
     return;
   end
 
-  // a power commit that keeps the memory in the budget, then one that puts it over
+  // power commits in and over budget
   for (int over = 0; over < 2; over++) begin
     drain_traffic(m);
     predict_soft(m);
@@ -461,7 +460,7 @@ task automatic test_infield_walk_cuts(int part);
   set_budget(BUDGET_RESET);
   commit_idle();
 
-  // rst_ni, then mem_rst_ni, in the middle of a walk
+  // core resets in a walk
   drain_traffic(m);
   predict_soft(m);
   rule_hold[m] = 1'b0;
@@ -485,7 +484,7 @@ task automatic test_infield_walk_cuts(int part);
   pulse_mem_rst($urandom_range(1, 12));
   wait_all_ready(mem_rst_release_cycle);
 
-  // The ready watch of the collar reset needs 64 quiet cycles before a walk may steal again.
+  // Wait out the 64 quiet cycles of the ready watch, because a walk's steals would fail it.
   wait_cycles(100);
   wait_check_enable(1'b1);
   wait_done(run_budget_cycles);
@@ -493,7 +492,7 @@ task automatic test_infield_walk_cuts(int part);
   end_moves(m);
   check_service_state(m, "after mem_rst_ni in the walk");
 
-  // and a whole walk once more
+  // whole walk again
   drain_traffic(m);
   rule_hold[m] = 1'b0;
   run_soft(m);
@@ -502,9 +501,7 @@ task automatic test_infield_walk_cuts(int part);
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Retention pauses of a small memory: zero and one cycle, a pause that lets a cell decay, the
-// retention option after March C- with a checked signature, and abort, rst_ni and mem_rst_ni
-// inside a long pause
+// Retention pauses
 
 task automatic expect_offline_abort(int m);
   /*verilator no_inline_task*/
@@ -555,7 +552,7 @@ task automatic test_retention_pause_cuts();
   run_prod(1, CMD_RETENTION | CMD_MISR | CMD_MISR_CHECK);
   run_prod(1, CMD_RETENTION | CMD_LOG);
 
-  // cuts inside the first pause, which starts once the w0 element has executed
+  // cuts in the first pause
   set_alg(ALG_RETENTION);
   set_ret_delay(8000);
   commit_idle();
@@ -609,8 +606,7 @@ task automatic test_retention_pause_cuts();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Refused CMD writes change nothing, starts stay pending while the collars are in reset, and an
-// abort with no run active clears them
+// Refused and pending commands
 
 task automatic expect_status(bit [31:0] expected, bit [31:0] mask, string what);
   /*verilator no_inline_task*/
@@ -627,7 +623,7 @@ task automatic test_cmd_refusals();
   set_infield_group(2);
   traffic_except(1 << m, 0.3);
 
-  // starts taken while mem_rst_ni holds every collar, then cleared by an abort
+  // pending starts in mem_rst_ni
   fork
     pulse_mem_rst(600);
   join_none
@@ -650,7 +646,7 @@ task automatic test_cmd_refusals();
   check_verdicts();
   check_mem_view(m, 1'b0, 1'b0);
 
-  // refused writes during a long run: neither their commit nor their abort takes effect
+  // refused writes in a run
   set_alg(ALG_RETENTION);
   set_ret_delay(3000);
   commit_idle();
@@ -670,7 +666,7 @@ task automatic test_cmd_refusals();
                 "run and pending start after refused commits and aborts");
   tb_check(irq_done_rise < 0, "a refused CMD write ended the run");
 
-  // the abort ends the production run, and the pending walk over an empty group follows
+  // abort, then the empty walk
   expect_offline_abort(m);
   reg_write(ra("CMD"), CMD_ABORT);
   wait_done(4000);
@@ -687,9 +683,7 @@ task automatic test_cmd_refusals();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// The budget rule on small memories: a memory heavier than the budget is skipped, and a power
-// commit in the first batch cancels the members that no longer fit in index order or have left
-// the group
+// Budget fit and cancellation
 
 int fit_members[5] = '{1, 5, 7, 11, 14};
 int fit_weights[5] = '{2, 9, 3, 1, 4};
@@ -702,8 +696,7 @@ task automatic fit_configure();
   commit_idle();
 endtask
 
-// A run of group 1 with a power commit early in its first batch. Members of the first batch
-// that are out of the group or past the budget in index order after the commit are cancelled.
+// Power commit in the first batch
 task automatic fit_run_with_commit(int change);
   int first_batch;
   int sum;
@@ -778,8 +771,7 @@ task automatic test_budget_fit_cases();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Every read-write register with random data and byte strobes, misaligned addresses, and the
-// write-one-to-clear registers
+// Register sweep
 
 typedef struct {
   int unsigned addr;
@@ -810,7 +802,7 @@ task automatic test_apb_register_sweep();
     regs.push_back('{ra_ucode(1, e), 32'h1FFF, 32'h0});
   end
 
-  // reset values, then random writes read back field by field
+  // reset values and random writes
   foreach (regs[i])
     reg_expect(regs[i].addr, regs[i].value, regs[i].fields,
                $sformatf("register 0x%03h at reset", regs[i].addr));
@@ -832,13 +824,13 @@ task automatic test_apb_register_sweep();
     end
   end
 
-  // a microcode word needs every strobe
+  // microcode strobes
   reg_write(ra_ucode(1, 7), $urandom, 1'b1, 4'b0011);
   foreach (regs[i])
     if (regs[i].addr == ra_ucode(1, 7))
       reg_expect(regs[i].addr, regs[i].value, regs[i].fields, "UCODE1(7) after a refused write");
 
-  // addresses that are not word aligned name no register
+  // misaligned addresses
   for (int i = 0; i < 12; i++) begin
     int unsigned addr;
     addr = (regs[$urandom_range(regs.size() - 1)].addr & 12'hFFC) | $urandom_range(1, 3);
@@ -849,13 +841,13 @@ task automatic test_apb_register_sweep();
     reg_expect(regs[i].addr, regs[i].value, regs[i].fields,
                $sformatf("register 0x%03h after misaligned writes", regs[i].addr));
 
-  // write one to clear, with nothing to clear
+  // write-one-to-clear
   reg_write(ra("REFUSED"), 32'hFFFF_FFFF);
   reg_expect(ra("REFUSED"), 0, 32'hFFFF, "REFUSED with nothing refused");
   reg_write(ra("IRQ_STATUS"), 32'h7);
   reg_expect(ra("IRQ_STATUS"), 0, 32'h7, "IRQ_STATUS with nothing raised");
 
-  // leave the block as the reset left it, so the check of the done interrupt below holds
+  // back to reset values
   reg_write(ra("ALG"), 0);
   reg_write(ra("BUDGET"), BUDGET_RESET);
   for (int k = 0; k < NUM_MEMS; k++) reg_write(ra_mem_cfg(k), 0);
@@ -868,9 +860,7 @@ task automatic test_apb_register_sweep();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Soft repair on a small memory: two failing rows in one window, a defective spare that fails
-// the rerun and later windows, a row with no spare left, and a walk that starts with both
-// spares taken by the fuse record
+// Soft repair on a small memory
 
 task automatic soft_small_bring_up(int m, string path);
   bring_up();
@@ -894,8 +884,7 @@ task automatic test_infield_soft_small();
   m = small_mem();
   rows = mem_words(m) >> mem_col_bits(m);
 
-  // Two rows in the window at base 0x3C, a third row far off, and a stuck spare cell under the
-  // first row's first word
+  // two rows in one window, a far row, a bad spare cell
   lines.push_back($sformatf("%0d sa1 0x040.2", m));
   lines.push_back($sformatf("%0d sa0 0x043.5", m));
   lines.push_back($sformatf("%0d sa1 0x0%0h.1", m, (rows / 2 + 8) << mem_col_bits(m)));
@@ -910,7 +899,7 @@ task automatic test_infield_soft_small();
                      expect_soft[m], olm_soft_count(m)));
   tb_check(tb_cb.irq_repair === 1'b1, "irq_repair_o low after an exhausted soft repair");
 
-  // a second walk finds every spare taken
+  // no spare left
   drain_traffic(m);
   rule_hold[m] = 1'b0;
   run_soft(m);
@@ -919,8 +908,7 @@ task automatic test_infield_soft_small();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// BIRA runs of a small memory, whole and cut by abort, rst_ni or mem_rst_ni around the analysis
-// and the load
+// Cut BIRA runs
 
 task automatic read_repair(int m, output tb_repair_t found, output bit [31:0] mem_status);
   /*verilator no_inline_task*/
@@ -948,8 +936,7 @@ function automatic bit covers_kept_map(int m, tb_repair_t rep);
                            rep.io) == 1;
 endfunction
 
-// Either the old repair stays with the analysed bits clear, or a repair that covers the model's
-// fail map was loaded with the analysed and repairable bits set
+// Old repair, or a covering one
 task automatic check_cut_repair(int m, tb_repair_t old_rep, bit bits_may_show, string what);
   /*verilator no_inline_task*/
   tb_repair_t found;
@@ -969,9 +956,8 @@ task automatic check_cut_repair(int m, tb_repair_t old_rep, bit bits_may_show, s
   model_repair(m);
 endtask
 
-// The cut lands after the last compare, so the first-fail records stand either way. A run that
-// ended before the cut keeps the model's verdict, and one cut in its analysis or load is
-// aborted. Within two cycles of the cut either can be seen.
+// The cut lands after the last compare, so the first-fail records stand either way. Within two
+// cycles of the cut the run may still have ended whole, so the verdict decides.
 task automatic settle_cut_verdict(int m, longint cut_cycle);
   /*verilator no_inline_task*/
   bit [31:0] status;
@@ -1008,7 +994,7 @@ task automatic test_bira_small_cuts();
   commit_idle();
   traffic_except(1 << m, 0.3);
 
-  // a row with a two-bit word and two cells on one bit: repairable
+  // repairable map
   lines.push_back($sformatf("%0d sa1 0x%0h.1", m, 8 << mem_col_bits(m)));
   lines.push_back($sformatf("%0d sa0 0x%0h.2", m, 8 << mem_col_bits(m)));
   lines.push_back($sformatf("%0d sa1 0x%0h.4", m, (rows / 4) << mem_col_bits(m)));
@@ -1084,7 +1070,7 @@ task automatic test_bira_small_cuts();
     endcase
   end
 
-  // three rows with two failing bits each: unrepairable, and the repair stays
+  // unrepairable map
   lines.push_back($sformatf("%0d sa1 0x%0h.0", m, (rows / 3) << mem_col_bits(m)));
   lines.push_back($sformatf("%0d sa1 0x%0h.3", m, (rows / 3) << mem_col_bits(m)));
   lines.push_back($sformatf("%0d sa0 0x%0h.5", m, ((rows - 2) << mem_col_bits(m)) | 1));
@@ -1105,10 +1091,9 @@ task automatic test_bira_small_cuts();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Reset input sequences: a pulse on rst_ni shorter than a cycle, rst_ni falling again just after
-// its release, rst_ni rising as mem_rst_ni falls, and a short pulse on mem_rst_ni
+// Reset input sequences
 
-// RET_DELAY holds a mark that only a controller reset clears
+// Controller mark
 task automatic mark_controller();
   /*verilator no_inline_task*/
   reg_write(ra("RET_DELAY"), 32'h5A5A_0000 | $urandom_range(16'hFFFF));
@@ -1121,9 +1106,8 @@ task automatic expect_controller_reset(string what);
   reg_write(ra("IRQ_ENABLE"), IRQ_DONE | IRQ_FAIL | IRQ_REPAIR);
 endtask
 
-// The clocking block samples pready_o just before an edge, so a first high sample means it rose
-// at the edge before. That edge must lie within six cycles of the release, and pready_o stays
-// high afterwards.
+// The clocking block samples just before an edge, so pready_o rose at the edge before its first
+// high sample.
 task automatic check_pready_after(realtime low_time);
   /*verilator no_inline_task*/
   realtime released;
@@ -1158,7 +1142,7 @@ task automatic test_reset_sequences();
   bring_up();
   traffic_except(0, 0.3);
 
-  // pulses of rst_ni shorter than a clock cycle
+  // short rst_ni pulses
   repeat (3) begin
     mark_controller();
     @(tb_cb);
@@ -1173,7 +1157,7 @@ task automatic test_reset_sequences();
     expect_controller_reset("a short rst_ni pulse");
   end
 
-  // rst_ni falling again one to four cycles after its release
+  // rst_ni back into reset
   for (int gap = 1; gap <= 4; gap++) begin
     mark_controller();
     assert_at_random_phase(rst_n);
@@ -1193,7 +1177,7 @@ task automatic test_reset_sequences();
     expect_controller_reset("rst_ni falling again");
   end
 
-  // an APB read whose setup phase falls into the reset waits and then completes
+  // APB read across the release
   repeat (2) begin
     mark_controller();
     assert_at_random_phase(rst_n);
@@ -1212,7 +1196,7 @@ task automatic test_reset_sequences();
     expect_controller_reset("an APB read across the release");
   end
 
-  // rst_ni rising in the cycle mem_rst_ni falls
+  // rst_ni rising as mem_rst_ni falls
   repeat (3) begin
     mark_controller();
     assert_at_random_phase(rst_n);
@@ -1244,7 +1228,7 @@ task automatic test_reset_sequences();
     expect_controller_reset("rst_ni rising as mem_rst_ni falls");
   end
 
-  // a pulse on mem_rst_ni shorter than a clock cycle still reloads every repair
+  // short mem_rst_ni pulses
   repeat (2) begin
     wait_check_enable(1'b0);
     for (int k = 0; k < NUM_MEMS; k++) begin
@@ -1268,9 +1252,8 @@ task automatic test_reset_sequences();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Commits written back to back while groups apply at window and element boundaries, so that a
-// commit meets an apply in the same cycle. Every value keeps the memory in its budget and the
-// memory is fault-free, so the runs pass whatever values apply where.
+// Commit bursts at boundaries. Every value keeps the memory in budget and the memory has no
+// fault, so both runs pass whichever values apply where.
 
 task automatic commit_burst(bit offline);
   /*verilator no_inline_task*/
@@ -1307,7 +1290,7 @@ task automatic test_commit_burst_boundaries();
   end_moves(m);
   tb_check(expect_verdict[m] == VERDICT_PASS, "model predicts no pass for a fault-free memory");
 
-  // offline, where the power group applies at element boundaries
+  // offline run
   drain_traffic(m);
   stop_rule_traffic();
   predict_prod(1, 0);
@@ -1333,8 +1316,7 @@ task automatic test_commit_burst_boundaries();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Software repairs served at window boundaries of a walk of memory 1: a row of another memory,
-// then a row of the walked memory that the walk has already passed
+// Software repairs beside a walk
 
 task automatic test_infield_sw_repair_small();
   int m;
@@ -1363,7 +1345,7 @@ task automatic test_infield_sw_repair_small();
     end_moves(other);
   end
 
-  // row 4 lies behind the live window once the walk saves word 0x40
+  // row behind the window
   row = 4;
   while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h040) @(tb_cb);
   from = test_op_addrs[m].size();
@@ -1387,8 +1369,7 @@ task automatic test_infield_sw_repair_small();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Two memories without register stages whose first fails come back in the same cycle: the
-// lower index is the first failing memory
+// First fails in the same cycle
 
 task automatic test_first_fail_tie();
   int members[2] = '{1, 10};
@@ -1416,9 +1397,7 @@ task automatic test_first_fail_tie();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// An abort written right behind a production start, so that it meets the batch being formed or
-// claimed. A memory that was claimed ends aborted and dirty, one that was not keeps the none
-// verdict and stays in service, and the done interrupt comes either way.
+// Abort behind a start
 
 task automatic test_abort_at_start();
   int m;
