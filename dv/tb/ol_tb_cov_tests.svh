@@ -1004,8 +1004,13 @@ task automatic test_bira_small_cuts();
   monitors[m].test_cycles.delete();
   monitors[m].record_test_cycles = 1'b1;
   run_prod(1, CMD_BIRA);
-  march_span = monitors[m].test_cycles[$] - last_cmd_cycle;
+  march_span = (monitors[m].test_cycles.size() > 0) ? monitors[m].test_cycles[$] - last_cmd_cycle :
+                                                      -1;
   monitors[m].record_test_cycles = 1'b0;
+  if (march_span <= 0) begin
+    tb_fail($sformatf("memory %0d: the monitor saw no test operation of the BIRA batch", m));
+    return;
+  end
   read_repair(m, found, mem_status);
   tb_check(olm_bira_exhaustive(m) == 1, "model search finds the map unrepairable");
   tb_check(mem_status[13:11] == 3'b011,
