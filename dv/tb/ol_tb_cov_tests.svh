@@ -1341,7 +1341,8 @@ task automatic test_infield_sw_repair_small();
 
   if (other >= 0) begin
     row = $urandom_range((mem_words(other) >> mem_col_bits(other)) - 1);
-    while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h020) @(tb_cb);
+    while ((test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h020) && irq_done_rise < 0)
+      @(tb_cb);
     sw_repair_request(other, row, entry);
     tb_check(entry == 0, "model does not take entry 0 of the other memory");
     wait_swrep_done(other, row, entry);
@@ -1352,7 +1353,9 @@ task automatic test_infield_sw_repair_small();
 
   // row behind the window
   row = 4;
-  while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h040) @(tb_cb);
+  while ((test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h040) && irq_done_rise < 0)
+    @(tb_cb);
+  tb_check(irq_done_rise < 0, "walk ended before it reached word 0x40");
   from = test_op_addrs[m].size();
   sw_repair_request(m, row, entry);
   tb_check(entry == 0, "model does not take entry 0");
