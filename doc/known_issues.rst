@@ -13,25 +13,36 @@ Features not yet built
    * - Item
      - Reason and state
    * - Coverage in CI, and the 90% coverage target
-     - ``make coverage`` builds the top-level testbench in Verilator in about two minutes, but
-       it is not part of ``make ci``, because 11 of its 32 runs fail or time out there. Five runs
-       hit the 600 s run limit in the unoptimised build (``dirty_after_run``,
-       ``infield_soft_repair_exhausted``, ``sw_repair_live_window``, ``soak`` and the unit run
-       of ``bira_random``). ``fault_cfid_up``, ``infield_fault`` and the unit run of
-       ``soft_walk`` (seed 4) fail, and so do the three runs marked ``known`` in the coverage
-       list (``boot_fuse_load`` and ``rst_mid_batch`` on "no functional read was checked",
-       ``march_cm_basic`` on "no refused read on the dirty memory"). All of them pass in the
-       simulator at the same seeds, so the testbench's traffic does not yet behave the same in
-       the Verilator build, and the cause is not found. Two candidates are the ``-Wno-IMPURE``
-       ordering of out-of-line testbench tasks and the traffic classes. From the 21 runs that
-       passed, ``make coverage`` measured 83.9% of lines and 77.5% of branches of ``rtl/`` and
-       32 of 75 cover points hit, against the 90% target (coverage total). The files under 90%
-       are ``rtl/ol_apb.sv``, ``rtl/ol_apb_cfg.sv``, ``rtl/ol_mbist.sv``, ``rtl/ol_online.sv``,
-       ``rtl/ol_pkg.sv``, ``rtl/ol_repair.sv``, ``rtl/ol_retain.sv``, ``rtl/ol_sched.sv``,
-       ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_fit.sv``, ``rtl/ol_sched_requests.sv``,
-       ``rtl/ol_sched_results.sv`` and ``rtl/ol_tap.sv``, mostly because the in-field,
-       soft-repair, retention and soak runs are among those that did not pass. The chain bench
-       is left out of the coverage build, because Verilator's C++ for it does not compile.
+     - ``make coverage`` is not part of ``make ci``, because many of its runs fail or time out in
+       the Verilator build. There the testbench's per-memory traffic and monitor loops do not
+       run: a run that counts its checked reads finds none, and a test that waits on the
+       monitor's record of test operations never ends. This stops ``march_cm_basic``,
+       ``rst_mid_batch`` and ``boot_fuse_load`` (marked ``known`` in the coverage list), and
+       ``budget_fit_cases``, ``retention_pause_cuts``, ``reset_sequences``, ``bira_small_cuts``,
+       ``infield_walk_aborts``, ``infield_walk_interrupts``, ``infield_soft_small``,
+       ``commit_burst_boundaries`` and ``infield_sw_repair_small``, which all pass in the
+       simulator. The long top-level runs (``dirty_after_run``, ``sw_repair_mid_run``,
+       ``infield_fault``, ``bira_status_clear``, ``infield_soft_repair_exhausted``,
+       ``sw_repair_live_window``, ``soak``) and the unit runs of ``bira_random`` and
+       ``bira_batch`` hit the 600 s run limit at a load average above 50, and
+       ``fault_cfid_up`` and the unit run of ``soft_walk`` (seed 4) fail. On this tree ``make
+       coverage`` without the corner tests passed 18 of 32 runs and measured 80.9% of lines and
+       73.9% of branches with 28 of 75 cover points (coverage total). Merged with the seven
+       corner runs that pass in the Verilator build, the figures are 85.7% of lines and 80.2% of
+       branches with 35 of 75 cover points (see "Coverage" in the verification document). The
+       files under 90% there are ``rtl/ol_apb_cfg.sv``, ``rtl/ol_online.sv``,
+       ``rtl/ol_repair.sv``, ``rtl/ol_retain.sv``, ``rtl/ol_sched.sv``,
+       ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_requests.sv`` and
+       ``rtl/ol_sched_results.sv``. Without the corner tests ``rtl/ol_apb.sv``,
+       ``rtl/ol_mbist.sv``, ``rtl/ol_pkg.sv``, ``rtl/ol_rst_ctrl.sv``, ``rtl/ol_sched_fit.sv``
+       and ``rtl/ol_tap.sv`` are under 90% as well. Of the 40 missed cover points, only
+       ``c_pop_empty`` of ``ol_diag`` is known to be unreachable (see below). The others lie in
+       blocks whose corner tests do not pass in the Verilator build yet. The chain bench is left
+       out of the coverage build, because Verilator's C++ for it does not compile.
+   * - ``c_pop_empty`` of ``ol_diag`` cannot be hit in the coverage builds
+     - The register file pops the fail FIFO only when it is not empty (its assertion
+       ``a_pop_nonempty``), so at the top level a pop never meets an empty FIFO. ``ol_diag`` has
+       no unit testbench, so only a harness that drives it directly can reach the point.
 
 Weaknesses
 ----------

@@ -1178,12 +1178,27 @@ would show as a failed run and not as a wrong figure.
 Results
 ~~~~~~~
 
-``make coverage`` was run once on this tree and failed: 21 of its 32 runs passed, and the other
-11 failed or hit the 600 s run limit in the Verilator build (see the known-issues list), so the
-target is not part of ``make ci`` yet. The figures below are from the 21 runs that passed. No
-in-field, soft-repair, retention or soak test of the top level is among them, which is why
-``ol_online``, ``ol_retain`` and ``ol_repair`` are low. The merge is the one ``make coverage``
-makes, with every instance folded together and no exclusion listed.
+``make coverage`` was run on this tree before the corner tests were added, on a machine at a
+load average above 50. It failed: 18 of its 32 runs passed, and the other 14 failed (three of
+them marked ``known``) or hit the 600 s run limit in the Verilator build (see the known-issues
+list). From the 18 runs that passed
+it measured 1,163 of 1,437 lines (80.9%) and 516 of 698 branches (73.9%) of ``rtl/``, with 28 of
+the 75 cover points hit and no exclusion listed.
+
+A second ``make coverage`` with the corner-test block and the exclusions was stopped after 35
+minutes at a load average near 80, when it had finished 11 of its runs. The runs of the
+corner-test block were then started one by one on its build, three at a time, with the run
+command, run limit and pass rule of ``dv/coverage/run.py``. That build predates
+``first_fail_tie``, ``abort_at_start`` and the APB read across the reset release in
+``reset_sequences``, which have run in the simulator only. Of the 19 runs of the block, 7 passed
+(``tap_state_walk``, ``tap_overrun_reset``, ``cmd_refusals``, ``apb_register_sweep``,
+``fifo_full_last_address``, ``sw_repair_rst_ctrl`` and ``sw_repair_over_budget``). The others
+failed on their traffic checks or hit the run limit, because in the Verilator build the
+per-memory traffic and monitor loops do not run, so a test waiting on the monitor's record
+never ends (see the known-issues list). The table merges the data of the 18 passing runs of the
+first ``make coverage`` with that of the 7 passing corner runs, counted by the code of
+``dv/coverage/run.py`` with the exclusions applied. These figures therefore come from
+``make coverage``'s build and runs but not from one pass of the target.
 
 .. list-table::
    :header-rows: 1
@@ -1192,50 +1207,50 @@ makes, with every instance folded together and no exclusion listed.
      - Lines
      - Branches
    * - ``rtl/ol_apb.sv``
-     - 144 of 154 (93.5%)
-     - 44 of 50 (88.0%)
+     - 154 of 154 (100.0%)
+     - 46 of 50 (92.0%)
    * - ``rtl/ol_apb_cfg.sv``
      - 18 of 21 (85.7%)
-     - 25 of 30 (83.3%)
+     - 29 of 30 (96.7%)
    * - ``rtl/ol_apb_view.sv``
      - 19 of 19 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_bira.sv``
-     - 114 of 116 (98.3%)
+     - 114 of 115 (99.1%)
      - 42 of 42 (100.0%)
    * - ``rtl/ol_collar.sv``
      - 141 of 141 (100.0%)
-     - 57 of 58 (98.3%)
+     - 56 of 58 (96.6%)
    * - ``rtl/ol_collar_window.sv``
      - 55 of 55 (100.0%)
      - 32 of 32 (100.0%)
    * - ``rtl/ol_diag.sv``
      - 23 of 23 (100.0%)
-     - 9 of 10 (90.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_fifo.sv``
      - 13 of 13 (100.0%)
      - 8 of 8 (100.0%)
    * - ``rtl/ol_march.sv``
-     - 113 of 123 (91.9%)
-     - 53 of 58 (91.4%)
+     - 114 of 114 (100.0%)
+     - 53 of 56 (94.6%)
    * - ``rtl/ol_mbist.sv``
      - 19 of 19 (100.0%)
-     - 8 of 10 (80.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_online.sv``
-     - 57 of 152 (37.5%)
-     - 19 of 92 (20.7%)
+     - 71 of 151 (47.0%)
+     - 24 of 92 (26.1%)
    * - ``rtl/ol_pkg.sv``
-     - 30 of 37 (81.1%)
+     - 30 of 30 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_repair.sv``
-     - 138 of 190 (72.6%)
-     - 54 of 72 (75.0%)
+     - 110 of 189 (58.2%)
+     - 48 of 72 (66.7%)
    * - ``rtl/ol_resp.sv``
      - 17 of 17 (100.0%)
      - 9 of 10 (90.0%)
    * - ``rtl/ol_retain.sv``
-     - 12 of 23 (52.2%)
-     - 7 of 14 (50.0%)
+     - 17 of 23 (73.9%)
+     - 9 of 14 (64.3%)
    * - ``rtl/ol_rst_ctrl.sv``
      - 20 of 22 (90.9%)
      - 10 of 10 (100.0%)
@@ -1243,20 +1258,20 @@ makes, with every instance folded together and no exclusion listed.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_sched.sv``
-     - 95 of 117 (81.2%)
-     - 48 of 64 (75.0%)
+     - 92 of 116 (79.3%)
+     - 43 of 64 (67.2%)
    * - ``rtl/ol_sched_collars.sv``
-     - 38 of 44 (86.4%)
+     - 38 of 43 (88.4%)
      - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_fit.sv``
      - 17 of 17 (100.0%)
-     - 8 of 10 (80.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_requests.sv``
-     - 12 of 17 (70.6%)
-     - 8 of 10 (80.0%)
+     - 15 of 17 (88.2%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_results.sv``
      - 14 of 14 (100.0%)
-     - 21 of 26 (80.8%)
+     - 17 of 26 (65.4%)
    * - ``rtl/ol_stage.sv``
      - 10 of 10 (100.0%)
      - 2 of 2 (100.0%)
@@ -1264,15 +1279,18 @@ makes, with every instance folded together and no exclusion listed.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_tap.sv``
-     - 78 of 85 (91.8%)
-     - 47 of 60 (78.3%)
+     - 84 of 84 (100.0%)
+     - 60 of 60 (100.0%)
    * - total
-     - 1205 of 1437 (83.9%)
-     - 541 of 698 (77.5%)
+     - 1213 of 1415 (85.7%)
+     - 558 of 696 (80.2%)
 
-These runs hit 32 of the 75 cover points. Among the missed are every cover point of
-``ol_online``, those of ``ol_retain``, and ``c_boundary``, ``c_fifo_stall`` and
-``c_inject_held`` of ``ol_march``. The full list is at the end of ``build/coverage/report.txt``.
+These runs hit 35 of the 75 cover points. The corner tests that passed reach every line and
+branch of ``ol_tap`` and every line of ``ol_apb``, and hit ``c_overrun`` and ``c_discarded``
+of ``ol_tap``, ``c_ctrl_alone`` and ``c_mem_alone`` of ``ol_rst_ctrl``, and the full fail FIFO.
+Among the missed are every cover point of ``ol_online`` and ``ol_retain`` and the soft-repair
+and BIRA points of ``ol_repair`` and ``ol_sched``. The corner tests aimed at them pass in the
+simulator but do not pass yet in the Verilator build.
 
 Mutants
 -------
