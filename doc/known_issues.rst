@@ -20,22 +20,23 @@ Features not yet built
        ``rst_mid_batch`` and ``boot_fuse_load`` (marked ``known`` in the coverage list), and
        ``budget_fit_cases``, ``retention_pause_cuts``, ``reset_sequences``, ``bira_small_cuts``,
        ``infield_walk_aborts``, ``infield_walk_interrupts``, ``infield_soft_small``,
-       ``commit_burst_boundaries`` and ``infield_sw_repair_small``, which all pass in the
-       simulator. The long top-level runs (``dirty_after_run``, ``sw_repair_mid_run``,
+       ``commit_burst_boundaries``, ``infield_sw_repair_small``, ``sw_repair_in_service_refused``,
+       ``sw_repair_rst_ctrl``, ``sw_repair_over_budget`` and ``infield_sw_repair_staying_row``,
+       which all pass in the simulator. The long top-level runs (``dirty_after_run``, ``sw_repair_mid_run``,
        ``infield_fault``, ``bira_status_clear``, ``infield_soft_repair_exhausted``,
        ``sw_repair_live_window``, ``soak``) and the unit runs of ``bira_random`` and
        ``bira_batch`` hit the 600 s run limit at a load average above 50, and
        ``fault_cfid_up`` and the unit run of ``soft_walk`` (seed 4) fail. On this tree ``make
        coverage`` without the corner tests passed 18 of 32 runs and measured 80.9% of lines and
-       73.9% of branches with 28 of 75 cover points (coverage total). Merged with the seven
+       73.9% of branches with 28 of 75 cover points (coverage total). Merged with the six
        corner runs that pass in the Verilator build, the figures are 85.7% of lines and 80.2% of
-       branches with 35 of 75 cover points (see "Coverage" in the verification document). The
+       branches with 37 of 75 cover points (see "Coverage" in the verification document). The
        files under 90% there are ``rtl/ol_apb_cfg.sv``, ``rtl/ol_online.sv``,
        ``rtl/ol_repair.sv``, ``rtl/ol_retain.sv``, ``rtl/ol_sched.sv``,
        ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_requests.sv`` and
        ``rtl/ol_sched_results.sv``. Without the corner tests ``rtl/ol_apb.sv``,
        ``rtl/ol_mbist.sv``, ``rtl/ol_pkg.sv``, ``rtl/ol_rst_ctrl.sv``, ``rtl/ol_sched_fit.sv``
-       and ``rtl/ol_tap.sv`` are under 90% as well. Of the 40 missed cover points, only
+       and ``rtl/ol_tap.sv`` are under 90% as well. Of the 38 missed cover points, only
        ``c_pop_empty`` of ``ol_diag`` is known to be unreachable (see below). The others lie in
        blocks whose corner tests do not pass in the Verilator build yet. The chain bench is left
        out of the coverage build, because Verilator's C++ for it does not compile.

@@ -1190,13 +1190,13 @@ minutes at a load average near 80, when it had finished 11 of its runs. The runs
 corner-test block were then started one by one on its build, three at a time, with the run
 command, run limit and pass rule of ``dv/coverage/run.py``. That build predates
 ``first_fail_tie``, ``abort_at_start`` and the APB read across the reset release in
-``reset_sequences``, which have run in the simulator only. Of the 19 runs of the block, 7 passed
+``reset_sequences``, which have run in the simulator only. Of the 19 runs of the block, 6 passed
 (``tap_state_walk``, ``tap_overrun_reset``, ``cmd_refusals``, ``apb_register_sweep``,
-``fifo_full_last_address``, ``sw_repair_rst_ctrl`` and ``sw_repair_over_budget``). The others
-failed on their traffic checks or hit the run limit, because in the Verilator build the
-per-memory traffic and monitor loops do not run, so a test waiting on the monitor's record
-never ends (see the known-issues list). The table merges the data of the 18 passing runs of the
-first ``make coverage`` with that of the 7 passing corner runs, counted by the code of
+``fifo_full_last_address`` and ``apb_tap_same_cycle``). The others failed on their traffic
+checks or hit the run limit, because in the Verilator build the per-memory traffic and monitor
+loops do not run, so a test waiting on the monitor's record never ends (see the known-issues
+list). The table merges the data of the 18 passing runs of the first ``make coverage`` with that
+of the 6 passing corner runs, counted by the code of
 ``dv/coverage/run.py`` with the exclusions applied. These figures therefore come from
 ``make coverage``'s build and runs but not from one pass of the target.
 
@@ -1285,9 +1285,10 @@ first ``make coverage`` with that of the 7 passing corner runs, counted by the c
      - 1213 of 1415 (85.7%)
      - 558 of 696 (80.2%)
 
-These runs hit 35 of the 75 cover points. The corner tests that passed reach every line and
+These runs hit 37 of the 75 cover points. The corner tests that passed reach every line and
 branch of ``ol_tap`` and every line of ``ol_apb``, and hit ``c_overrun`` and ``c_discarded``
-of ``ol_tap``, ``c_ctrl_alone`` and ``c_mem_alone`` of ``ol_rst_ctrl``, and the full fail FIFO.
+of ``ol_tap``, ``c_tap_after_access`` and ``c_tap_in_setup`` of ``ol_apb``, ``c_ctrl_alone``
+and ``c_mem_alone`` of ``ol_rst_ctrl``, and the full fail FIFO.
 Among the missed are every cover point of ``ol_online`` and ``ol_retain`` and the soft-repair
 and BIRA points of ``ol_repair`` and ``ol_sched``. The corner tests aimed at them pass in the
 simulator but do not pass yet in the Verilator build.
