@@ -1218,7 +1218,11 @@ The list holds every unit-testbench test and sixteen top-level tests at ``NUM_ME
 with the seed of its first line in ``dv/tests/tests.list``. The top-level tests were picked to
 reach every block of the design: the March engine and its faults, microcode, registers over APB
 and JTAG, resets, the fuse load, BIRA, in-field runs with soft repair, software repair and the
-soak test. A top-level test runs about ten times slower in the unoptimised coverage build than in
+soak test. A second block of the list holds the directed corner tests (``tap_state_walk`` to
+``first_fail_same_op`` in the table of tests) and six short tests that reach the meeting of APB and
+TAP accesses, a full fail FIFO and software repair paths. The corner tests work on the small
+memories of the default ``GEOM`` (mostly memory 1, 256 words of 8 bits), so that each stays
+under about 45,000 cycles and fits the run limit of the unoptimised build. A top-level test runs about ten times slower in the unoptimised coverage build than in
 the simulator (``commit_last_element`` took 187 s against 19 s), so the full list of 94
 top-level tests would take about forty minutes on eight cores. The one-memory build is left
 out. Its RTL is the same code at a smaller size, and a second top-level build would add its
@@ -1233,7 +1237,12 @@ all instances of a module together: a line counts as hit when any block that con
 in any instance, and a branch is each arm of an ``if`` or ``case`` that Verilator counts. The
 testbenches, models and bound checkers are excluded in ``dv/coverage/ol_coverage.vlt``, so
 the figures are of ``rtl/`` only. Lines whose text is listed in ``dv/coverage/exclusions.tsv``
-leave the counts, each with its reason. The target is 90% of lines and 90% of branches in every
+leave the counts, each with its reason. Only lines that no input reaches in the measured build
+are listed: the two constant functions that build ``GEOM_MIXED`` and the ROM banks at
+elaboration, default arms of cases that name every value of their state register, and the test
+for unused memories, which is constant at ``NUM_MEMS`` 16. A line is matched by its text, so an
+unreachable line whose text also stands on a reachable line of the same file stays in the
+counts (for example the assignment under that test in ``ol_sched_collars``). The target is 90% of lines and 90% of branches in every
 file and in total. A figure below it must be named in ``doc/known_issues.rst``, or the target
 fails. A missing tool, a failed build or run, or a line of the merged file that the script
 cannot read also fails it. The report ends with every cover statement, the ``OL_COVER``
@@ -1306,12 +1315,27 @@ would show as a failed run and not as a wrong figure.
 Results
 ~~~~~~~
 
-``make coverage`` was run once on this tree and failed: 21 of its 32 runs passed, and the other
-11 failed or hit the 600 s run limit in the Verilator build (see the known-issues list), so the
-target is not part of ``make ci`` yet. The figures below are from the 21 runs that passed. No
-in-field, soft-repair, retention or soak test of the top level is among them, which is why
-``ol_online``, ``ol_retain`` and ``ol_repair`` are low. The merge is the one ``make coverage``
-makes, with every instance folded together and no exclusion listed.
+``make coverage`` was run on this tree before the corner tests were added, on a machine at a
+load average above 50. It failed: 18 of its 32 runs passed, and the other 14 failed (three of
+them marked ``known``) or hit the 600 s run limit in the Verilator build (see the known-issues
+list). From the 18 runs that passed
+it measured 1,163 of 1,437 lines (80.9%) and 516 of 698 branches (73.9%) of ``rtl/``, with 28 of
+the 75 cover points hit and no exclusion listed.
+
+A second ``make coverage`` with the corner-test block and the exclusions was stopped after 35
+minutes at a load average near 80, when it had finished 11 of its runs. The runs of the
+corner-test block were then started one by one on its build, three at a time, with the run
+command, run limit and pass rule of ``dv/coverage/run.py``. That build predates
+``first_fail_same_op``, ``abort_at_start`` and the APB read across the reset release in
+``reset_sequences``, which have run in the simulator only. Of the 19 runs of the block, 6 passed
+(``tap_state_walk``, ``tap_overrun_reset``, ``cmd_refusals``, ``apb_register_sweep``,
+``fifo_full_last_address`` and ``apb_tap_same_cycle``). The others failed on their traffic
+checks or hit the run limit, because in the Verilator build the per-memory traffic and monitor
+loops do not run, so a test waiting on the monitor's record never ends (see the known-issues
+list). The table merges the data of the 18 passing runs of the first ``make coverage`` with that
+of the 6 passing corner runs, counted by the code of
+``dv/coverage/run.py`` with the exclusions applied. These figures therefore come from
+``make coverage``'s build and runs but not from one pass of the target.
 
 .. list-table::
    :header-rows: 1
@@ -1320,50 +1344,50 @@ makes, with every instance folded together and no exclusion listed.
      - Lines
      - Branches
    * - ``rtl/ol_apb.sv``
-     - 144 of 154 (93.5%)
-     - 44 of 50 (88.0%)
+     - 154 of 154 (100.0%)
+     - 46 of 50 (92.0%)
    * - ``rtl/ol_apb_cfg.sv``
      - 18 of 21 (85.7%)
-     - 25 of 30 (83.3%)
+     - 29 of 30 (96.7%)
    * - ``rtl/ol_apb_view.sv``
      - 19 of 19 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_bira.sv``
-     - 114 of 116 (98.3%)
+     - 114 of 115 (99.1%)
      - 42 of 42 (100.0%)
    * - ``rtl/ol_collar.sv``
      - 141 of 141 (100.0%)
-     - 57 of 58 (98.3%)
+     - 56 of 58 (96.6%)
    * - ``rtl/ol_collar_window.sv``
      - 55 of 55 (100.0%)
      - 32 of 32 (100.0%)
    * - ``rtl/ol_diag.sv``
      - 23 of 23 (100.0%)
-     - 9 of 10 (90.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_fifo.sv``
      - 13 of 13 (100.0%)
      - 8 of 8 (100.0%)
    * - ``rtl/ol_march.sv``
-     - 113 of 123 (91.9%)
-     - 53 of 58 (91.4%)
+     - 114 of 114 (100.0%)
+     - 53 of 56 (94.6%)
    * - ``rtl/ol_mbist.sv``
      - 19 of 19 (100.0%)
-     - 8 of 10 (80.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_online.sv``
-     - 57 of 152 (37.5%)
-     - 19 of 92 (20.7%)
+     - 71 of 151 (47.0%)
+     - 24 of 92 (26.1%)
    * - ``rtl/ol_pkg.sv``
-     - 30 of 37 (81.1%)
+     - 30 of 30 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_repair.sv``
-     - 138 of 190 (72.6%)
-     - 54 of 72 (75.0%)
+     - 110 of 189 (58.2%)
+     - 48 of 72 (66.7%)
    * - ``rtl/ol_resp.sv``
      - 17 of 17 (100.0%)
      - 9 of 10 (90.0%)
    * - ``rtl/ol_retain.sv``
-     - 12 of 23 (52.2%)
-     - 7 of 14 (50.0%)
+     - 17 of 23 (73.9%)
+     - 9 of 14 (64.3%)
    * - ``rtl/ol_rst_ctrl.sv``
      - 20 of 22 (90.9%)
      - 10 of 10 (100.0%)
@@ -1371,20 +1395,20 @@ makes, with every instance folded together and no exclusion listed.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_sched.sv``
-     - 95 of 117 (81.2%)
-     - 48 of 64 (75.0%)
+     - 92 of 116 (79.3%)
+     - 43 of 64 (67.2%)
    * - ``rtl/ol_sched_collars.sv``
-     - 38 of 44 (86.4%)
+     - 38 of 43 (88.4%)
      - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_fit.sv``
      - 17 of 17 (100.0%)
-     - 8 of 10 (80.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_requests.sv``
-     - 12 of 17 (70.6%)
-     - 8 of 10 (80.0%)
+     - 15 of 17 (88.2%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_results.sv``
      - 14 of 14 (100.0%)
-     - 21 of 26 (80.8%)
+     - 17 of 26 (65.4%)
    * - ``rtl/ol_stage.sv``
      - 10 of 10 (100.0%)
      - 2 of 2 (100.0%)
@@ -1392,15 +1416,19 @@ makes, with every instance folded together and no exclusion listed.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_tap.sv``
-     - 78 of 85 (91.8%)
-     - 47 of 60 (78.3%)
+     - 84 of 84 (100.0%)
+     - 60 of 60 (100.0%)
    * - total
-     - 1205 of 1437 (83.9%)
-     - 541 of 698 (77.5%)
+     - 1213 of 1415 (85.7%)
+     - 558 of 696 (80.2%)
 
-These runs hit 32 of the 75 cover points. Among the missed are every cover point of
-``ol_online``, those of ``ol_retain``, and ``c_boundary``, ``c_fifo_stall`` and
-``c_inject_held`` of ``ol_march``. The full list is at the end of ``build/coverage/report.txt``.
+These runs hit 37 of the 75 cover points. The corner tests that passed reach every line and
+branch of ``ol_tap`` and every line of ``ol_apb``, and hit ``c_overrun`` and ``c_discarded``
+of ``ol_tap``, ``c_tap_after_access`` and ``c_tap_in_setup`` of ``ol_apb``, ``c_ctrl_alone``
+and ``c_mem_alone`` of ``ol_rst_ctrl``, and the full fail FIFO.
+Among the missed are every cover point of ``ol_online`` and ``ol_retain`` and the soft-repair
+and BIRA points of ``ol_repair`` and ``ol_sched``. The corner tests aimed at them pass in the
+simulator but do not pass yet in the Verilator build.
 
 Mutants
 -------
@@ -2303,6 +2331,114 @@ fixed.
        after the Update-DR. The pop is lost before the Update-DR, and after it exactly one
        entry goes. The other instances keep their registers and their run throughout.
      - passing
+   * - ``tap_state_walk``
+     - 1, 16
+     - A reference TAP in the testbench follows every TCK cycle and predicts ``tdo_en_o`` and
+       TDO. Each of the sixteen instruction codes is loaded once, with a stop in Pause-IR, and
+       its data register is scanned past its length with a stop in Pause-DR (IDCODE, the ACCESS
+       capture, BYPASS for the other fourteen). Then 2,500 cycles of random TMS with runs of five
+       ones, and ``trst_ni`` now and then in the last part. Every state and code must be reached,
+       and an access works afterwards.
+     - passing
+   * - ``tap_overrun_reset``
+     - 1, 16
+     - A write, then a second Update-DR five TCK cycles later that carries a read of ``ID``. Either
+       the capture shows overrun and the second access was dropped, or it read the ID. The flag
+       clears at that capture, and the write landed. Then ``trst_ni`` half a TCK cycle to two
+       cycles after the Update-DR of a write, which still lands. Finally a write and a read while
+       ``rst_ni`` is low report not-ready with the reset flag, and the write is lost.
+     - passing
+   * - ``infield_walk_aborts``
+     - 1, 16
+     - A whole walk of memory 1 (memory 0 in the one-memory build) under traffic checked by the
+       model, then eight walks aborted at points spread over its length. Each gives the aborted
+       verdict with the memory in service and every read correct.
+     - passing
+   * - ``infield_walk_interrupts``
+     - 1, 16
+     - The same memory: a power commit in the walk that keeps it in the budget (pass) and one
+       that puts it over (cancelled), then ``rst_ni`` and ``mem_rst_ni`` in a walk, and a whole
+       walk at the end.
+     - passing
+   * - ``retention_pause_cuts``
+     - 1, 16
+     - The retention program on a small memory with two retention cells: pauses of 0 and 1 cycle
+       pass, a pause past the hold time fails with a fail log. March C- with the retention option
+       and a checked signature, and with a fail log. Then abort, ``rst_ni`` and ``mem_rst_ni``
+       inside a pause of 8,000 cycles.
+     - passing
+   * - ``cmd_refusals``
+     - 1, 16
+     - While ``mem_rst_ni`` is low, a production and an in-field start stay pending, a second
+       start of each and a run value of 3 are refused. An abort clears both, and no run follows.
+       During a retention run, writes that combine a commit or an abort with a run value of 3 or
+       a pending start, or lack a strobe, are refused and neither commit nor abort takes effect.
+     - passing
+   * - ``budget_fit_cases``
+     - 16
+     - Memories 1, 5, 7, 11 and 14 with weights 2, 9, 3, 1 and 4 under a budget of 6: memory 5 is
+       skipped and the others run in two batches. Then a power commit in the first batch lowers
+       the budget, moves memory 7 out of the group, or raises the budget. Members that no longer
+       fit in index order or have left the group are cancelled.
+     - passing
+   * - ``apb_register_sweep``
+     - 1, 16
+     - Every read-write register, reset values first, then four rounds of random data with random
+       byte strobes, read back field by field. Misaligned addresses are refused and change
+       nothing, a microcode write without every strobe is refused, and the write-one-to-clear
+       registers clear nothing that is not set.
+     - passing
+   * - ``infield_soft_small``
+     - 1, 16
+     - Soft repair on memory 1: two failing rows in one window take both spares, a stuck cell in
+       spare row 0 fails the rerun and later windows, and a third row finds no spare left. The
+       verdict, soft-repair bits, interrupt and repair against the model, and a second walk that
+       takes no spare.
+     - passing
+   * - ``bira_small_cuts``
+     - 1, 16
+     - A BIRA run of a small memory with a two-bit word and two cells on one bit, whose repair
+       must cover the model's fail map, then a run that passes under it. Six more BIRA runs cut by
+       abort, ``rst_ni`` or ``mem_rst_ni`` between the last compare and the end of the load. Each
+       keeps the old repair with the analysed bits clear or loads a covering one with them set,
+       and ``mem_rst_ni`` brings back the fuse repair. Last, a map with three two-bit rows is
+       unrepairable and the repair stays.
+     - passing
+   * - ``reset_sequences``
+     - 1, 16
+     - Pulses of 0.3 to 9 ns on ``rst_ni`` reset the controller, with ``pready_o`` low at the next
+       edge and high again within six cycles of the pulse. ``rst_ni`` falling again one to four
+       cycles after its release, an APB read whose setup phase falls into the reset and which
+       completes with the ID after the release, ``rst_ni`` rising as ``mem_rst_ni`` falls, and
+       short pulses on ``mem_rst_ni`` after which every collar is ready within 2,048 cycles.
+     - passing
+   * - ``commit_burst_boundaries``
+     - 1, 16
+     - Commits written back to back through a walk of memory 1 and an offline run, each after a
+       change to ``SOFT_REPAIR``, the background or ``BUDGET`` of a group that is not pending, so
+       commits meet the applies at window and element boundaries. Both runs pass and no group
+       stays pending.
+     - passing
+   * - ``infield_sw_repair_small``
+     - 1, 16
+     - A walk of memory 1 under traffic checked by the model. A free-row request for memory 11 is
+       served at a window boundary of the walk, and then one for row 4 of memory 1 once the walk
+       has passed it, which runs its own repair window. Both end done, the rows read back and
+       the walk passes.
+     - passing
+   * - ``first_fail_same_op``
+     - 16
+     - Memories 1 and 10, both without register stages, in one batch with a stuck cell at the same
+       address, so their first fails come back in the same cycle. ``STATUS`` names memory 1, the
+       lower index.
+     - passing
+   * - ``abort_at_start``
+     - 1, 16
+     - An abort written zero to three cycles after a production start, twelve times. A memory
+       that was claimed ends aborted and dirty, one that was not keeps the none verdict in
+       service, and the done interrupt comes either way. In the last run of the list the abort
+       right behind the start met the batch before its claim, and the later ones after it.
+     - passing
 Soak
 ~~~~
 
@@ -2479,7 +2615,9 @@ target alone would not have caught it.
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-These cases have no test: the TAP overrun flag (at 16 MHz a second access cannot arrive while one is in
-flight), ``SW_REPAIR`` refused while a repair is busy (busy only on the repair window path), an
-abort with no run active clearing a pending request, and ``MEM_CFG`` or ``MEM_SEL`` beyond
-``NUM_MEMS`` in the one-memory build, whose behaviour the specification leaves open.
+These cases have no test: ``SW_REPAIR`` refused while a repair is busy (busy only on the repair
+window path), and ``MEM_CFG`` or ``MEM_SEL`` beyond ``NUM_MEMS`` in the one-memory build, whose
+behaviour the specification leaves open. The TAP overrun flag is reached by
+``tap_overrun_reset``, because a second Update-DR five TCK cycles after the first meets the
+access in flight, and an abort with no run active by ``cmd_refusals``, whose starts stay pending
+while ``mem_rst_ni`` holds the collars.
