@@ -249,6 +249,11 @@ its test queue (not its own window restore) and drops pending beats while ``ctrl
 set, ``R+1`` cycles later than the controller. The scheduler then waits until its view shows
 every collar ``test_idle`` and none claimed before it starts anything.
 
+``ready_q`` also falls in the cycle after ``mem_iso`` rises, together with the view's flags. Had
+it waited for the internal collar reset one cycle later, the scheduler would take the cleared
+repair-loaded flags for a due boot in that cycle, and the load it started would be cancelled at
+once but still read every fuse word and rotate the chain ahead of the real load.
+
 No op is lost to the collar's delayed flush. If the controller's resync is high for the last time
 in cycle ``c``, the engine decides its first op in ``c+1`` at the earliest and the op leaves in
 ``c+2``. It reaches the collar in ``c+2+R``, one cycle after ``ctrl_q.resync`` has fallen. An
@@ -968,7 +973,8 @@ hold for these reasons:
      - Soft allocation still captures the collar's own register. Only the rotation is longer.
    * - DR-03
      - Boot is still a level on the repair-loaded flags. ``ST_SETTLE`` makes the view show a
-       finished load before the scheduler looks again, so no second load starts.
+       finished load before the scheduler looks again, and readiness falls with the view's flags
+       at a collar reset, so each collar reset gives one load.
    * - DR-04
      - A memory just released counts as in service for ``ol_repair`` at once, through the settle
        count, and its repair window's ops follow the release through the same stages.

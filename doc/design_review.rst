@@ -305,8 +305,9 @@ Registered collar interface
 A fourth reading covered the plan for the registered controller-to-collar interface, in which
 every control, status bit and chain strobe between the controller and a collar passes through
 flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
-was before the change, and added the cases CI-1 to CI-6. ``R`` and ``S`` are the request and
-return stages of the memory, and memory 0 of the default build has two of each.
+was before the change, and added the cases CI-1 to CI-6. The collar interface tests then found
+CI-7 and CI-8, two faults that were already in the RTL before the change. ``R`` and ``S`` are the
+request and return stages of the memory, and memory 0 of the default build has two of each.
 
 .. list-table::
    :header-rows: 1
@@ -380,3 +381,16 @@ return stages of the memory, and memory 0 of the default build has two of each.
      - The design notes give the corrected count. The bound still holds with about 400 cycles
        to spare.
      - the reload bound test, and ``collar_if_row_repair_memrst``
+   * - CI-7
+     - ``mem_rst_ni`` pulses for two cycles with every collar loaded and the scheduler idle. The
+       view's repair-loaded flags clear in the cycle after ``mem_iso`` rises, but readiness falls
+       only a cycle later, so the scheduler sees a due boot and enters ``ST_BOOT``. The collar
+       reset cancels that load at once, yet it still reads both fuse words and rotates the chain
+       before the real load, so every word is requested twice. By reasoning, two loads of
+       sixteen memories with a fuse box that answers after 16 cycles exceed the 2,048-cycle
+       reload bound.
+     - medium
+     - ``ready_q`` also clears on ``mem_iso``, so it falls together with the view's flags and no
+       boot, run or repair window starts from the cleared flags. ``a_ready_not_isolated`` checks
+       it.
+     - ``collar_if_single_boot``

@@ -115,17 +115,6 @@ specification's rule.
 
    * - Run
      - Case
-   * - ``collar_if_single_boot`` at ``NUM_MEMS`` 1 and 16, seed 309
-     - After ``mem_rst_ni`` alone every fuse word is requested twice, so the boot load runs a
-       second time although the first one completed. In the one-memory build ``mem_rst_ni`` is
-       low in cycle 8126 and released after edge 8128, words 0 and 1 are requested in cycles
-       8133 and 8136 and again in 8194 and 8201, and ``func_ready_o`` rises in 8257. The
-       sixteen-memory build requests all 32 words twice (64 requests) after the ``mem_rst_ni``
-       of cycle 9207. A boot at power-up and the reload after a boot cut by ``rst_ni`` request
-       every word once. The specification has a boot run load the collars without their repair,
-       and a second load finds none. With a fuse box that always acknowledges after 16 cycles,
-       two loads of sixteen memories would take longer than the 2,048-cycle reload bound (by
-       reasoning, not run).
    * - ``collar_if_row_repair_memrst`` at ``NUM_MEMS`` 1, seed 306
      - A ``SW_REPAIR`` of target 3 on memory 0 in service, written in cycle 445 with no run
        since power-up, is cut by ``mem_rst_ni`` in cycle 446. After the reload ``MEM_STATUS``

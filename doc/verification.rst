@@ -2129,7 +2129,7 @@ fixed.
        ``mem_rst_ni`` alone, none after ``rst_ni`` alone or in the 4,000 cycles after a load.
        ``rst_ni`` swept over 13 cycles around the end of a load gives one more load for the
        collars still without their repair, and none otherwise.
-     - failing (known)
+     - passing
    * - ``collar_if_latency``
      - 1, 16
      - The interface's figures at the ports on memories 1, 11, 12, 3 and 4 (both stage counts

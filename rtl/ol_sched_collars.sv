@@ -186,7 +186,10 @@ module ol_sched_collars
     end else begin
       resync_cnt_q <= resync_cnt_d;
       resync_q <= mem_rst_ni && resync_cnt_d != '0;
-      if (!mem_rst_ni || resync_cnt_q != '0) begin
+      // Drop out of ready in the same cycle the view's flags clear. A boot started from the
+      // cleared flags while the collars are still isolated would be cancelled, but its fuse reads
+      // and rotation would still run ahead of the real load.
+      if (mem_iso_i || !mem_rst_ni || resync_cnt_q != '0) begin
         ready_q <= 1'b0;
       end else if (&test_idle && mode_claimed == '0) begin
         ready_q <= 1'b1;
@@ -294,6 +297,7 @@ module ol_sched_collars
   `OL_ASSERT(a_release_after_valid, release_q != '0 |-> $past(view_valid), clk_i, rst_ni)
   `OL_ASSERT(a_ready_resync, ready_o |-> !resync_o, clk_i, rst_ni)
   `OL_ASSERT(a_ready_view_valid, ready_o |-> view_valid, clk_i, rst_ni)
+  `OL_ASSERT(a_ready_not_isolated, ready_o |-> !$past(mem_iso_i), clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_ctrl, collar_ctrl_o, clk_i, rst_ni)
 
 endmodule
