@@ -605,8 +605,10 @@ fence and waits for it before the close. The fence costs a few cycles and keeps 
 close follows the fence beat, so no expectation is left in ``ol_resp`` when the run ends. The
 memory gets the aborted verdict, the group members after it stay at none, and the done event
 follows. A collar reset ends the walk at once with the aborted verdict, because the queues are
-flushed and the collar drops the window itself. After a controller reset the collar restores the
-window on its own.
+flushed and the collar drops the window itself. A repair window started from ``OL_IDLE`` belongs
+to no run, so a collar reset there writes no verdict, and ``ol_repair`` refuses the request. The
+guard matters because ``walk_q.mem`` still names the memory of the last walk in that case. After
+a controller reset the collar restores the window on its own.
 
 .. list-table::
    :header-rows: 1

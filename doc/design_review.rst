@@ -394,3 +394,15 @@ request and return stages of the memory, and memory 0 of the default build has t
        boot, run or repair window starts from the cleared flags. ``a_ready_not_isolated`` checks
        it.
      - ``collar_if_single_boot``
+   * - CI-8
+     - ``SW_REPAIR`` target 3 on memory 0 in service with no run since power-up, cut by
+       ``mem_rst_ni`` one cycle after the write. The walk runs the repair window from
+       ``OL_IDLE``, and its collar-reset branch writes the aborted verdict to ``walk_q.mem``, which
+       still names the memory of the last walk (0 after a controller reset). ``MEM_STATUS`` of
+       memory 0 then reads aborted although none of its batches ran. In the sixteen-memory build
+       the repaired memory keeps none and memory 0 gets aborted instead.
+     - low
+     - A repair window started from ``OL_IDLE`` belongs to no run, so a collar reset there writes
+       no verdict. The request itself ends refused, as the specification gives for a collar reset.
+       ``a_svc_alone_verdict`` checks it.
+     - ``collar_if_row_repair_memrst``, which now reads the verdicts of every memory

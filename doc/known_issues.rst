@@ -106,21 +106,7 @@ Weaknesses
 Failing tests
 -------------
 
-These runs of the list are marked ``known``. Each case gives the run, the cycle and the
-specification's rule.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Run
-     - Case
-   * - ``collar_if_row_repair_memrst`` at ``NUM_MEMS`` 1, seed 306
-     - A ``SW_REPAIR`` of target 3 on memory 0 in service, written in cycle 445 with no run
-       since power-up, is cut by ``mem_rst_ni`` in cycle 446. After the reload ``MEM_STATUS``
-       shows verdict 5 (aborted) where the specification gives 0 (none), since no batch of the
-       memory ran. All 18 offsets of the sweep show it. The sixteen-memory build keeps verdict 0
-       on memories 1, 11 and 12. Every other check of the run passes.
+No run of the test list is marked ``known``.
 
 ``make model`` fails on ``ol_window_msg``, which hit its 300-second limit with one state left in
 its queue and no error found, after the step "collar sees the controller reset" was split from

@@ -2106,8 +2106,8 @@ fixed.
        ``mem_rst_ni`` 0 to 12 cycles after the write and at five points across the request.
        ``func_ready_o`` rises within 2,048 cycles of the release, the request ends refused
        without the repair interrupt, the repair is the fuse record again, the boot load drives
-       it in the cycle ``func_ready_o`` rises, and the verdict stays none.
-     - failing at 1 (known)
+       it in the cycle ``func_ready_o`` rises, and the verdicts of every memory stay none.
+     - passing
    * - ``collar_if_claim_at_rst``
      - 1, 16
      - ``rst_ni`` swept over 13 cycles around a claim, with a request in every cycle. In the

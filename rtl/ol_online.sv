@@ -210,6 +210,12 @@ module ol_online
   assign svc_mask = MAX_MEMS'(1) << svc_req_i.mem;
   assign svc_state = state_q inside {SV_OPEN, SV_FENCE, SV_WAIT, SV_UPDATE, SV_CLOSE, SV_CLOSING};
 
+  // A repair window started from idle belongs to no run, and walk_q.mem still names the memory
+  // of the last walk, so a collar reset there must not write a verdict.
+  logic svc_alone;
+
+  assign svc_alone = svc_state && soft_q.svc_return == SVC_TO_IDLE;
+
   // A request whose memory is over the budget is refused by the repair controller while it waits
   logic svc_over_budget;
   logic svc_serve;
@@ -574,7 +580,7 @@ module ol_online
       svc_done_o = svc_state;
     end
     if (!mem_rst_ni && state_q != OL_IDLE) begin
-      if (!(state_q inside {OL_SELECT, OL_END})) begin
+      if (!(state_q inside {OL_SELECT, OL_END}) && !svc_alone) begin
         verdict_we_o = mem_mask;
         verdict_o = VERDICT_ABORTED;
       end
@@ -682,8 +688,8 @@ module ol_online
   `OL_ASSERT(a_svc_update_redirected, state_q == SV_UPDATE |-> walk_q.fence_seen, clk_i, rst_ni)
   `OL_ASSERT(a_svc_inside_open, state_q == OL_SVC_ROW |-> walk_q.open && svc_in_window, clk_i, rst_ni)
   `OL_ASSERT(a_row_req_reset, !mem_rst_ni |=> !row_req_o.valid, clk_i, rst_ni)
-  `OL_ASSERT(a_svc_alone, svc_state && soft_q.svc_return == SVC_TO_IDLE |-> !march_busy_i, clk_i,
-             rst_ni)
+  `OL_ASSERT(a_svc_alone, svc_alone |-> !march_busy_i, clk_i, rst_ni)
+  `OL_ASSERT(a_svc_alone_verdict, svc_alone |-> verdict_we_o == '0, clk_i, rst_ni)
   `OL_COVER(c_soft_taken, row_done_i && state_q == OL_REPAIR && row_result_i == ROW_TAKEN, clk_i,
             rst_ni)
   `OL_COVER(c_soft_two_rows, state_q == OL_REPAIR && !$onehot(soft_q.fail_rows), clk_i, rst_ni)

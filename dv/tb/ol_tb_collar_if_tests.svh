@@ -923,7 +923,9 @@ task automatic test_collar_if_row_repair_memrst();
     later = 0;
     worst = 0;
 
-    // an undisturbed request gives the span to spread the offsets over
+    // an undisturbed request gives the span to spread the offsets over, once the check that
+    // func_ready_o stays high after the previous memory's last reload is over
+    wait_cycles(100);
     port_logs[m].clear();
     bus_begin();
     bus_op(1'b1, ra("SW_REPAIR"), m | (SWREP_ROW_ANY << SWREP_TARGET_SHIFT) | SWREP_ENABLE |
@@ -998,6 +1000,7 @@ task automatic test_collar_if_row_repair_memrst();
       check_repair_words(m);
       wait_cycles(rsp_stages(m) + 4);
       check_mem_view(m, 1'b0, 1'b0);
+      check_verdicts();
 
       // the boot load drives the fuse repair in the cycle func_ready_o rises
       foreach (port_logs[m].repair_changes[c])
