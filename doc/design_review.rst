@@ -385,7 +385,7 @@ request and return stages of the memory, and memory 0 of the default build has t
      - ``mem_rst_ni`` pulses for two cycles with every collar loaded and the scheduler idle. The
        view's repair-loaded flags clear in the cycle after ``mem_iso`` rises, but readiness falls
        only a cycle later, so the scheduler sees a due boot and enters ``ST_BOOT``. The collar
-       reset cancels that load at once, yet it still reads both fuse words and rotates the chain
+       reset cancels that load at once, yet it still reads every fuse word and rotates the chain
        before the real load, so every word is requested twice. By reasoning, two loads of
        sixteen memories with a fuse box that answers after 16 cycles exceed the 2,048-cycle
        reload bound.
