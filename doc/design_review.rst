@@ -305,9 +305,10 @@ Registered collar interface
 A fourth reading covered the plan for the registered controller-to-collar interface, in which
 every control, status bit and chain strobe between the controller and a collar passes through
 flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
-was before the change, and added the cases CI-1 to CI-6. The collar interface tests then found
-CI-7 and CI-8, two faults that were already in the RTL before the change. ``R`` and ``S`` are the
-request and return stages of the memory, and memory 0 of the default build has two of each.
+was before the change, and added the cases CI-1 to CI-6. CI-7 comes from a failing run of the
+test list on the changed RTL. The collar interface tests then found CI-8 and CI-9, two faults that
+were already in the RTL before the change. ``R`` and ``S`` are the request and return stages of the
+memory, and memory 0 of the default build has two of each.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +383,19 @@ request and return stages of the memory, and memory 0 of the default build has t
        to spare.
      - the reload bound test, and ``collar_if_row_repair_memrst``
    * - CI-7
+     - An offline run of a batch with memories 7 (``R + S = 3``) and 11 (``R + S = 2``) fails on
+       both at element 2, index 0xFF, step 0. The compare of memory 11 comes one cycle earlier,
+       so ``STATUS`` gives memory 11 as the first failing memory where the specification asks for
+       the lower index on a tie. Any two memories whose stage paths differ by more than the
+       distance between their failing ops are put in the wrong order in the same way. The stages
+       are not new, but the soak test found the case only on this branch (``soak``, sixteen
+       memories, seed 8).
+     - medium
+     - ``ol_diag`` delays each memory's fail flag by ``4 - R - S`` cycles before it picks the
+       first failing memory, so the fails of one op arrive together. The records and the fail
+       FIFO keep the undelayed compares.
+     - ``first_fail_tie``
+   * - CI-8
      - ``mem_rst_ni`` pulses for two cycles with every collar loaded and the scheduler idle. The
        view's repair-loaded flags clear in the cycle after ``mem_iso`` rises, but readiness falls
        only a cycle later, so the scheduler sees a due boot and enters ``ST_BOOT``. The collar
@@ -394,7 +408,7 @@ request and return stages of the memory, and memory 0 of the default build has t
        boot, run or repair window starts from the cleared flags. ``a_ready_not_isolated`` checks
        it.
      - ``collar_if_single_boot``
-   * - CI-8
+   * - CI-9
      - ``SW_REPAIR`` target 3 on memory 0 in service with no run since power-up, cut by
        ``mem_rst_ni`` one cycle after the write. The walk runs the repair window from
        ``OL_IDLE``, and its collar-reset branch writes the aborted verdict to ``walk_q.mem``, which
