@@ -306,8 +306,9 @@ A fourth reading covered the plan for the registered controller-to-collar interf
 every control, status bit and chain strobe between the controller and a collar passes through
 flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
 was before the change, and added the cases CI-1 to CI-6. CI-7 comes from a failing run of the
-test list on the changed RTL. ``R`` and ``S`` are the request and return stages of the memory,
-and memory 0 of the default build has two of each.
+test list on the changed RTL. The collar interface tests then found CI-8 and CI-9, two faults that
+were already in the RTL before the change. ``R`` and ``S`` are the request and return stages of the
+memory, and memory 0 of the default build has two of each.
 
 .. list-table::
    :header-rows: 1
@@ -394,3 +395,28 @@ and memory 0 of the default build has two of each.
        first failing memory, so the fails of one op arrive together. The records and the fail
        FIFO keep the undelayed compares.
      - ``first_fail_tie``
+   * - CI-8
+     - ``mem_rst_ni`` pulses for two cycles with every collar loaded and the scheduler idle. The
+       view's repair-loaded flags clear in the cycle after ``mem_iso`` rises, but readiness falls
+       only a cycle later, so the scheduler sees a due boot and enters ``ST_BOOT``. The collar
+       reset cancels that load at once, yet it still reads every fuse word and rotates the chain
+       before the real load, so every word is requested twice. By reasoning, two loads of
+       sixteen memories with a fuse box that answers after 16 cycles exceed the 2,048-cycle
+       reload bound.
+     - medium
+     - ``ready_q`` also clears on ``mem_iso``, so it falls together with the view's flags and no
+       boot, run or repair window starts from the cleared flags. ``a_ready_not_isolated`` checks
+       it.
+     - ``collar_if_single_boot``
+   * - CI-9
+     - ``SW_REPAIR`` target 3 on memory 0 in service with no run since power-up, cut by
+       ``mem_rst_ni`` one cycle after the write. The walk runs the repair window from
+       ``OL_IDLE``, and its collar-reset branch writes the aborted verdict to ``walk_q.mem``, which
+       still names the memory of the last walk (0 after a controller reset). ``MEM_STATUS`` of
+       memory 0 then reads aborted although none of its batches ran. In the sixteen-memory build
+       the repaired memory keeps none and memory 0 gets aborted instead.
+     - low
+     - A repair window started from ``OL_IDLE`` belongs to no run, so a collar reset there writes
+       no verdict. The request itself ends refused, as the specification gives for a collar reset.
+       ``a_svc_alone_verdict`` checks it.
+     - ``collar_if_row_repair_memrst``, which now reads the verdicts of every memory
