@@ -1990,7 +1990,8 @@ task automatic run_test(string name);
     "bira_runs_random": test_bira_runs_random();
     "offline_cm_time": test_offline_cm_time();
     "repair_words_sw_repair": test_repair_words_sw_repair();
-    "soak", "retention_fail_marks", "repair_image_after_rst", "bira_claim_reads":
+    "soak", "retention_fail_marks", "repair_image_after_rst", "bira_claim_reads",
+    "log_start_clears_fifo":
       run_soak_test(name);
     default: begin
       if (is_repair_test(name)) run_repair_test(name);
