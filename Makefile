@@ -31,6 +31,9 @@ COVERAGE_CONFIG = dv/coverage/ol_coverage.vlt
 COVERAGE_EXCLUSIONS = dv/coverage/exclusions.tsv
 COVERAGE_TARGET = 90
 COVERAGE_TIMEOUT = 600
+# soak outside CI: SEEDS seeds per configuration, numbered from SOAK_FIRST
+SEEDS = 200
+SOAK_FIRST = 1
 
 # synthesis at the slow corner, with the PDK from the environment
 PDK_STDCELL = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -82,7 +85,7 @@ LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
-.PHONY: help ci lint test model-selftest elab coverage mutants model formal synth pnr check-tools
+.PHONY: help ci lint test soak model-selftest elab coverage mutants model formal synth pnr check-tools
 .PHONY: tool-versions
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
@@ -90,6 +93,7 @@ help:
 	@echo "make ci        lint, test, elab, formal and mutants, as CI runs them"
 	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS)"
 	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
+	@echo "make soak      SEEDS=N seeds of soak per configuration from SOAK_FIRST, logs in $(BUILD)/soak"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
 	@echo "make mutants   the enabled rows of $(MUTANT_TABLE)"
@@ -113,6 +117,17 @@ $(LINT_RUNS): lint-%:
 # simulation
 test: model-selftest
 	$(RUNNER) --rtl $(RTL_F) --out $(BUILD)/test $(TEST_LIST)
+
+# The soak's seeds go through the runner as a list of their own, so a seed passes or fails as
+# it does in the test list.
+soak:
+	@mkdir -p $(BUILD)/soak
+	@for config in $(CONFIGS); do \
+	  for seed in $$(seq $(SOAK_FIRST) $$(( $(SOAK_FIRST) + $(SEEDS) - 1 ))); do \
+	    echo "soak $$config $$seed"; \
+	  done; \
+	done > $(BUILD)/soak/soak.list
+	$(RUNNER) --rtl $(RTL_F) --out $(BUILD)/soak $(BUILD)/soak/soak.list
 
 # The reference model's own checks against hand-worked results
 model-selftest:
