@@ -62,9 +62,20 @@ Weaknesses
        next reaches the macro. A collar that kept serving a restored word from its shadow buffer
        is caught only when a later read returns stale data.
    * - The soak leaves some combinations out
-     - Memories with coupling, decoder or retention faults never run in-field, MISR is never
-       combined with BIRA or fail logging, and soft repair and software repair in service are
-       not drawn.
+     - Coupling and decoder faults whose two words lie in different groups of four run offline
+       only, because their in-field effect crosses a window edge. A member of a walk whose
+       model walk takes a soft repair gets only software repair requests that are refused at
+       the write, because the two race for the free entry. Software repairs are not sent in
+       runs that are cut, and no run is cut while its start is still pending, because a
+       pending start outlives ``mem_rst_ni`` and the soak does not predict when it runs. In-field runs never log fails, and offline runs of memories with
+       retention faults do not either, because a full FIFO stretches a write-to-read gap past
+       the hold time. Traffic leaves the rows that soft and software repairs move during
+       in-field runs, as in the directed in-field tests. The signature of a member skipped in
+       a MISR run is not checked, because the specification does not say whether it is cleared.
+   * - The soak resynchronizes array words only
+     - After a cut run the model takes the macro's contents of the array words that faults
+       reach, but the testbench cannot read the macro's spare cells, so a transition fault on a
+       spare cell could act on different old values in the two models. No seed has shown it.
    * - Functional writes to faulty words are not exercised during in-field repairs
      - The soft repair and window tests keep random writes off every word that holds a fault or
        may be moved by a repair while a run is active, so that the reference model's values stay
@@ -89,7 +100,18 @@ Weaknesses
 Failing tests
 -------------
 
-No test of the list is marked ``known`` at present.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``log_start_clears_fifo`` (1 and 16, seed 1)
+     - A ``FIFO_POP`` read in the first cycles after the ``CMD`` write of a logging run returns
+       the oldest entry of the previous run when that run left entries in the FIFO (ended
+       without a final drain, aborted, or cut by ``mem_rst_ni``). The specification empties the
+       FIFO when a logging run starts, so the new run's log must not hold it. ``STATUS`` read
+       a few cycles later shows the run active and the FIFO empty. Found by the soak, which
+       now drains the FIFO after a cut by ``mem_rst_ni``.
 
 Mutants not yet caught
 ----------------------
