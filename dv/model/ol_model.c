@@ -1682,7 +1682,8 @@ int olm_run_infield_soft(int mem, int alg, int background, int either_down, int 
   words = words_of(target);
   target->verdict = OL_VERDICT_PASS;
   target->ff_valid = 0;
-  target->ff_addr = target->ff_element = target->ff_step = 0;
+  target->ff_addr = target->ff_element = target->ff_step = target->ff_retention = 0;
+  run_retention = alg == OL_ALG_RETENTION;
   target->ff_expected = target->ff_actual = 0;
   target->misr = 0;
   memset(target->failmap, 0, sizeof target->failmap);
