@@ -854,6 +854,7 @@ function automatic void soak_predict_infield();
     result.ff_addr = olm_ff_addr(m);
     result.ff_element = olm_ff_element(m);
     result.ff_step = olm_ff_step(m);
+    result.ff_retention = olm_ff_retention(m) == 1;
     result.ff_expected = olm_ff_expected(m);
     result.ff_actual = olm_ff_actual(m);
     expect_result[m] = result;
