@@ -33,6 +33,7 @@ bit soak_repair_irq;
 // software repair in service
 int soak_swrep_mem = -1;
 int soak_swrep_code;
+bit soak_swrep_taken;
 string soak_swrep_what;
 
 //-------------------------------------------------------------------------------------------------
@@ -169,7 +170,9 @@ task automatic soak_faults(string path);
       case (kind)
         0, 1, 2, 3: begin
           string names[4] = '{"sa0", "sa1", "tf_up", "tf_down"};
-          spare = chance(0.2) ? soak_spare_cell(m, used, spares) : "";
+          // The testbench cannot read the macro's spare cells to resynchronize them after a cut,
+          // so a spare cell only takes a stuck-at fault, which does not depend on its old value.
+          spare = (kind < 2 && chance(0.4)) ? soak_spare_cell(m, used, spares) : "";
           if (spare != "") $fdisplay(file, "%0d %s %s", m, names[kind], spare);
           else $fdisplay(file, "%0d %s %s", m, names[kind], soak_cell(m, soak_word(m, used)));
           soak_fault_kinds[m].push_back(names[kind]);
@@ -625,6 +628,7 @@ task automatic soak_sw_repair(int m, bit walked, bit infield);
   end
 
   soak_swrep_mem = m;
+  soak_swrep_taken = !refused_at_write;
   soak_swrep_code = (entry >= 0) ? SWREP_DONE : SWREP_REFUSED;
   if (entry == -1) soak_repair_irq = 1'b1;
   soak_swrep_what = $sformatf("memory %0d: software repair target %0d row 0x%0h (model %0d)", m,
@@ -659,7 +663,8 @@ task automatic soak_sw_repair_finish();
   expect_swrep_status(soak_swrep_code, soak_swrep_what);
   load_model_repair(m);
   check_repair_outputs(m, soak_swrep_what);
-  check_repair_words(m);
+  // The image may still be filling after rst_ni until a run or a taken request starts
+  if (soak_swrep_taken) check_repair_words(m);
   soak_runs[(soak_swrep_code == SWREP_DONE) ? "software repairs done" :
             "software repairs refused"]++;
 endtask
@@ -1292,10 +1297,39 @@ task automatic test_log_start_clears_fifo();
   check_traffic_seen(all_mems_mask() & ~(1 << m));
 endtask
 
+// Two memories of one batch fail on the same operation, the first of the run. The memory with
+// the lower index has more request stages, so its compare comes back later, and it must still be
+// the first failing memory.
+task automatic test_first_fail_tie();
+  int pairs[3][2] = '{'{0, 1}, '{3, 10}, '{12, 14}};
+  if (NUM_MEMS < 16) begin
+    tb_fail("first_fail_tie needs the sixteen-memory build");
+    return;
+  end
+  bring_up();
+  load_program(0, '{uc_word(UC_ORDER_UP, '{OP_W0}, 1'b0), uc_word(UC_ORDER_UP, '{OP_R1}, 1'b1)});
+  set_alg(ALG_RAM0, $urandom_range(3), $urandom_range(1));
+  traffic_except(0, 0.3);
+  foreach (pairs[i]) begin
+    int mask;
+    mask = (1 << pairs[i][0]) | (1 << pairs[i][1]);
+    for (int m = 0; m < NUM_MEMS; m++) set_mem_cfg(m, 1, ((mask >> m) & 1) ? 1 : 0);
+    commit_idle();
+    run_prod(1, 0);
+    tb_check(expect_first_valid && expect_first_mem == pairs[i][0],
+             $sformatf("model gives first failing memory %0d for memories %0d and %0d",
+                       expect_first_mem, pairs[i][0], pairs[i][1]));
+    release_mems(mask);
+  end
+  stop_traffic();
+  check_traffic_seen(all_mems_mask());
+endtask
+
 task automatic run_soak_test(string name);
   case (name)
     "soak": test_soak();
     "log_start_clears_fifo": test_log_start_clears_fifo();
+    "first_fail_tie": test_first_fail_tie();
     "retention_fail_marks": test_retention_fail_marks();
     "repair_image_after_rst": test_repair_image_after_rst();
     "bira_claim_reads": test_bira_claim_reads();

@@ -1991,7 +1991,7 @@ task automatic run_test(string name);
     "offline_cm_time": test_offline_cm_time();
     "repair_words_sw_repair": test_repair_words_sw_repair();
     "soak", "retention_fail_marks", "repair_image_after_rst", "bira_claim_reads",
-    "log_start_clears_fifo":
+    "log_start_clears_fifo", "first_fail_tie":
       run_soak_test(name);
     default: begin
       if (is_repair_test(name)) run_repair_test(name);
