@@ -75,7 +75,9 @@ Weaknesses
    * - The soak resynchronizes array words only
      - After a cut run the model takes the macro's contents of the array words that faults
        reach, but the testbench cannot read the macro's spare cells, so a transition fault on a
-       spare cell could act on different old values in the two models. No seed has shown it.
+       spare cell could act on different old values in the two models. Spare cells therefore take
+       stuck-at faults only, after seed 32 of the sixteen-memory build failed on a transition
+       fault in a spare row.
    * - Functional writes to faulty words are not exercised during in-field repairs
      - The soft repair and window tests keep random writes off every word that holds a fault or
        may be moved by a repair while a run is active, so that the reference model's values stay
@@ -112,6 +114,12 @@ Failing tests
        FIFO when a logging run starts, so the new run's log must not hold it. ``STATUS`` read
        a few cycles later shows the run active and the FIFO empty. Found by the soak, which
        now drains the FIFO after a cut by ``mem_rst_ni``.
+   * - ``first_fail_tie`` (16, seed 1)
+     - When two memories of a batch fail on the same operation, ``STATUS`` names the one whose
+       compare comes back first, which is the one with fewer request stages, where the
+       specification gives the tie to the lower index. Memories 0 and 1, 3 and 10, and 12 and 14
+       each show the higher index. Found by the soak (eight seeds of 200 in the sixteen-memory
+       build), and ``soak`` at seed 3 of that build fails on it too, so it is marked ``known``.
 
 Mutants not yet caught
 ----------------------

@@ -1753,8 +1753,8 @@ fixed.
      - passing
    * - ``soak``
      - 1, 16
-     - Random microcode, faults, runs, commits, aborts and resets under traffic, described
-       below.
+     - Random microcode, faults, runs, repairs, commits, aborts and resets under traffic,
+       described below.
      - passing
    * - ``retention_fail_marks``
      - 1, 16
@@ -1776,6 +1776,19 @@ fixed.
        ``REPAIR_W1`` and the repair outputs of every memory once an offline run of one memory
        is active (the chain capture comes before it) and after the run.
      - passing
+   * - ``log_start_clears_fifo``
+     - 1, 16
+     - A logging run of a memory with 32 stuck-at cells leaves entries in the fail FIFO, by
+       ending without a final drain, by an abort or by ``mem_rst_ni``. A logging run of the same
+       memory without faults then pops at once after its start and must log nothing.
+     - fails, a known issue
+   * - ``first_fail_tie``
+     - 16
+     - A RAM program ``{⇑(w0); ⇑(r1)}`` on memories 0 and 1, then 3 and 10, then 12 and 14, each
+       pair alone in a batch. Both fail on the first read, and the first failing memory in
+       ``STATUS`` must be the lower index, whose compare comes back later because it has more
+       request stages.
+     - fails, a known issue
 
    * - ``infield_soft_repair``
      - 1, 16
@@ -2006,53 +2019,155 @@ Soak
 
 ``soak`` combines the features that the directed tests take one at a time. A seed draws a random
 fuse repair for some memories and then runs 10 rounds (8 in the sixteen-memory build, to keep
-each run short). Each round may load a new fault list and then does one of these:
+each run short). Each round may load a new fault list, sends a software repair with no run
+active in one round of five, and then does one of these:
 
 - an offline run of one to four memories (memory 0 in the one-memory build, the memories of up
-  to 1,024 words in the other) with random BIRA, fail logging, retention option and MISR,
+  to 1,024 words in the other) with BIRA, fail logging, the retention option and MISR each drawn
+  on its own, so MISR also meets BIRA and fail logging,
 - an in-field run of one or two memories,
 - ``rst_ni`` or ``mem_rst_ni`` alone under traffic.
 
-A run goes to its end (half of them, a third of which take a power commit of the memories
-outside the run), or is cut by an abort, ``rst_ni`` or ``mem_rst_ni`` at a random cycle.
-Before each run the budget, weights, groups, background, direction, address mode and
-``RET_DELAY`` are drawn and committed, and a random legal program goes into a random RAM bank:
-a write-only first element, then up to three elements of one to four operations in any order,
-sometimes with random bits in the unused slots. In the sixteen-memory build some offline runs
-use March C- from the ROM instead. Every memory carries traffic at a load of 0.1
-to 0.5 throughout, and the monitor above checks all of it.
+Half of the runs go to their end. The others are cut by an abort, ``rst_ni`` or ``mem_rst_ni``
+at a random cycle, once ``STATUS`` shows the run active and no longer pending. A start that is
+still pending behind the resynchronization after ``rst_ni`` outlives ``mem_rst_ni`` and runs
+after the boot load, which the soak does not predict. Before each run the budget, weights, groups, background, direction, address
+mode, ``SOFT_REPAIR`` (on in half of the runs) and ``RET_DELAY`` are drawn and committed, and a
+random legal program goes into a random RAM bank: a write-only first element, then up to three
+elements of one to four operations in any order, sometimes with random bits in the unused
+slots. In the sixteen-memory build some offline runs use March C- from the ROM instead. Every
+memory carries traffic at a load of 0.1 to 0.5 throughout, and the monitor above checks all of
+it. Of the offline runs that go to their end, a third take a power commit of the memories
+outside the run, and two in five take a software repair of a memory outside the run's group at
+a random cycle. Two in five of the in-field runs that go to their end take a software repair of
+any memory at a random cycle, a member of the walk included.
 
 A complete run is checked as in the directed tests: verdicts, ``STATUS``, the interrupts, the
-first-fail records, the fail log and the signatures against the model. After a BIRA run the
-repairable bit must match the model's exhaustive search over the fail map of both programs of
-the batch. A repairable memory must show, in ``REPAIR_W0`` and ``REPAIR_W1`` and at its repair
-outputs, an assignment that covers every fail of that map, and an unrepairable one must keep its
-repair and raise the repair interrupt. A cut run leaves every
-member with the model's verdict, aborted or none (none after ``rst_ni``), and the fail log
-popped before the cut must be the start of the model's log. A BIRA run cut short must leave each
-collar with its old repair or a covering one.
+first-fail records, the fail log and the signatures against the model. The signature of a
+member skipped for its weight is not checked, because the specification clears the signature at
+the run start without saying whether a skipped member takes part. The repair interrupt
+must be set exactly when the model gives a reason for it in the round (an unrepairable BIRA
+result, an exhausted soft repair, or a free-row request with no free entry).
+
+- BIRA: the repairable bit must match the model's exhaustive search over the fail map of both
+  programs of the batch. A repairable memory must show, in ``REPAIR_W0`` and ``REPAIR_W1`` and
+  at its repair outputs, an assignment that covers every fail of that map, and an unrepairable
+  one must keep its repair. A member skipped for its weight must show the BIRA bits clear.
+- BIRA with MISR: the signature is the model's, taken with the repair outputs off, and the
+  BIRA bits and the repair must stay as the last BIRA run left them. With fail logging and
+  MISR the log must stay empty, as the model gives.
+- In-field: each member goes through the model's soft-repair walk with the window's
+  ``SOFT_REPAIR`` value. The soft-repaired and exhausted bits of ``MEM_STATUS``, ``REPAIR_W0``,
+  ``REPAIR_W1`` and the repair outputs must show the register that the model ends with.
+- Software repair: the outcome code in ``STATUS[13:12]``, the repair interrupt, ``REPAIR_W0``,
+  ``REPAIR_W1`` and the repair outputs must match ``olm_sw_repair_free`` once the request has
+  settled.
+
+A cut run leaves every member with the model's verdict, aborted or none (none after
+``rst_ni``), and the fail log popped before the cut must be the start of the model's log. After
+``mem_rst_ni`` the soak pops what the run left in the FIFO and checks it the same way, because
+a pop just after the next logging start could still return it (``log_start_clears_fifo``). A BIRA run cut short must leave each collar with its old
+repair or a covering one (its old one with MISR). An in-field run cut short must leave each
+member with its old register plus the first few of the model's soft repairs, in the model's
+order.
+
+Software repairs are drawn in these shares. One request in ten names a target other than any
+free row, and one in ten a row past the memory's rows. A memory heavier than the active budget
+is refused whatever the request. Those must be refused at the write. The other requests ask for
+a free row, a fifth of all requests a row that a fault or a spare already holds. Three in ten of
+the requests that are taken are followed at once by a second ``SW_REPAIR`` write, which must be
+refused with ``pslverr_o`` and leave the code alone. The power commit of a run never changes the
+weight of the memory being repaired, because that weight decides the refusal. A request for a
+member of the walk must not change the walk's compares, so it names a row without faults whose
+spare has none either. When the model's walk of that member takes a soft repair, the request is
+one of the kinds refused at the write, because the soft repair and the request would race for
+the free entry.
 
 Fault lists are written at run time to ``build/soak_<build>_<seed>_<round>.faults``. A list puts
-one to three faults of any kind (array, spare row and spare I/O cells) on about half of the
-eligible memories, each on words of its own. We keep the model exact in four ways:
+one to three faults on about half of the eligible memories, each on words of its own. Array
+cells take every kind, and spare-row and spare I/O cells take stuck-at faults (see the known
+issues for why). The second word of a coupling or decoder fault
+lies, in half of the pairs, in the same aligned group of four words as the first. A window
+always holds such a group whole, so no effect crosses a window edge and the model's walk
+predicts the run exactly. A memory with a pair across groups takes part in offline runs only,
+as the specification asks in its section on in-field windows. Retention cells take part in
+in-field runs too, because a window writes each word before it reads it and finishes long
+before the hold time. We keep the model exact in these ways:
 
 - Traffic avoids every row that a fault names and every repaired row, so functional data never
-  meets a faulty cell. A word that traffic may use again is treated as unknown.
+  meets a faulty cell. It also leaves, before the run, every row that the model's soft repairs
+  of the walk will move, and, before the request, a row that a software repair moves during an
+  in-field run or onto a spare with a faulty cell. A word that traffic may use again is treated
+  as unknown.
 - Every program writes each word before it reads it, because the model does not follow
   functional writes.
-- After a cut run, and after loading a list, the model takes the macro's contents of the words
-  that faults reach.
+- After a cut run, after an in-field run and after loading a list, the model takes the macro's
+  contents of the words that faults reach.
 - Retention cells hold for twice the largest word count times the operations per index, plus
   12,000 cycles. ``RET_DELAY`` is either that hold time, so the cells decay in both models, or
-  at most 2,000 cycles, so they decay in neither.
+  at most 2,000 cycles, so they decay in neither. Offline runs of memories with retention faults
+  do not log fails, because a random program can fail on most reads and the full FIFO would
+  stretch the gap between a write and a read past the hold time.
 
-Memories with coupling, decoder or retention faults take part in offline runs only, because
-their in-field effect depends on how functional and test operations interleave across a window
-edge. The soak leaves out soft repair (``SOFT_REPAIR`` stays 0) and software repair of a
-memory in service, which are checked by their own tests, and never combines MISR with BIRA or
-fail logging. The retention program is selected in one run of ten, offline or in-field, and
-the retention marks of every record and log entry are checked against the model.
+The retention program is selected in one run of ten, offline or in-field, and the retention
+marks of every record and log entry are checked against the model. What the soak still leaves
+out is listed under Weaknesses in the known issues.
 
+``make soak SEEDS=N`` runs seeds 1 to N of ``soak`` in both builds through the test runner, with
+the same pass and fail rules as ``make test`` (a time-out, a crash or a missing ``TEST PASSED``
+fails). ``SOAK_FIRST=S`` starts at seed S, so ``make soak SEEDS=1 SOAK_FIRST=137`` reruns seed
+137 in both builds. Logs go to ``build/soak/c1`` and ``build/soak/c16``. CI runs seeds 1 to 8.
+
+Before the run below the soak failed on these, each fixed or reduced to a directed test:
+
+- A ``FIFO_POP`` just after a logging start returned the oldest entry of the run before
+  (one-memory seeds 4 and 14 of an earlier version, after a cut by ``mem_rst_ni``). This is a
+  design fault, reduced to ``log_start_clears_fifo`` and listed in the known issues.
+- The model's soft-repair walk kept the retention flag of the run before, so an in-field walk
+  of the retention program expected no retention bit in ``FF_INFO``. The model now sets it as
+  its plain walk does.
+- Four testbench faults were fixed in the soak. The ready watcher of a collar reset took a
+  repair window's one-cycle drop of ``func_ready_o`` as a failure. A logging run of a memory
+  with retention faults stalled long enough for a cell to decay outside a pause. Soft repairs
+  of a failing random program moved rows that traffic used onto a faulty spare. A cut by
+  ``mem_rst_ni`` met a start that was still pending, which then ran after the boot load.
+
+``make soak SEEDS=200`` with ``JOBS=4`` ran seeds 1 to 200 in both builds, 400 runs in 54
+minutes of wall-clock time on a shared machine (one seed took 5.5 s in the one-memory build and
+20 s in the sixteen-memory build on an idle machine, and about four times that under the load
+of the run). All 200 one-memory runs passed. Of the sixteen-memory runs 184 passed and 16
+failed, in three groups:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Seeds (16)
+     - Failure and cause
+   * - 65, 75, 95, 109, 148, 181, 190, 198
+     - The first failing memory in ``STATUS`` is the higher index of a batch pair. At seed 65
+       (round 3, cycle 15,177) memories 3 and 10 both fail first on element 1, step 2, address
+       0x0, so the model expects memory 3 and the design shows memory 10. The specification
+       gives a tie to the lower index (interface specification, section Response analysis and
+       diagnosis), but memory 10 has no request stage and memory 3 has two, so the design
+       takes the compare that comes back first. Seed 75 shows the same for memories 12 and 14
+       at element 2, step 0, address 0x0, and the other seeds pair a memory with fewer request
+       stages above one with more. This is a design fault, reduced to ``first_fail_tie``.
+   * - 73, 84, 117, 124, 152, 158, 177
+     - ``REPAIR_W0`` and ``REPAIR_W1`` read zero about 110 cycles after ``rst_ni``, checked after
+       a software repair refused at the write. The specification lets the image fill during
+       the resynchronization until a run or a taken request starts, so the check was wrong. The
+       soak now reads the image only after a request that was taken.
+   * - 32
+     - Memory 11's first fail is at 0xff in element 2, where the model gives 0xfd in element 1
+       (cycle 127,174). A down-transition fault on a spare-row cell met a different old value
+       in the two models after a cut run, because the testbench cannot resynchronize spare
+       cells. Spare cells now take stuck-at faults only.
+
+After these fixes the 16 failing seeds and the CI seeds 1 to 8 of both builds were run again.
+All passed except two, both on a tie of the first failing memory (memories 5 and 10, the
+design showing memory 10): seed 75 and CI seed 3 of the sixteen-memory build. ``soak 16 3`` is
+therefore marked ``known`` in the test list until ``first_fail_tie`` passes.
 
 Unit testbench of the redundancy analysis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
