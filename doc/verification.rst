@@ -1755,7 +1755,7 @@ fixed.
      - 1, 16
      - Random microcode, faults, runs, repairs, commits, aborts and resets under traffic,
        described below.
-     - passing
+     - passing, except seed 3 at 16 (a known issue)
    * - ``retention_fail_marks``
      - 1, 16
      - A RAM program whose elements 1 and 3 read, then the retention option with
@@ -2074,7 +2074,8 @@ order.
 Software repairs are drawn in these shares. One request in ten names a target other than any
 free row, and one in ten a row past the memory's rows. A memory heavier than the active budget
 is refused whatever the request. Those must be refused at the write. The other requests ask for
-a free row, a fifth of all requests a row that a fault or a spare already holds. Three in ten of
+a free row, and outside a walk a fifth of all requests name a row that a fault or a spare
+already holds. Three in ten of
 the requests that are taken are followed at once by a second ``SW_REPAIR`` write, which must be
 refused with ``pslverr_o`` and leave the code alone. The power commit of a run never changes the
 weight of the memory being repaired, because that weight decides the refusal. A request for a
