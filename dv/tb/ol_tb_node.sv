@@ -1,8 +1,9 @@
-// One instance of ol_mbist in the JTAG chain, with the top-level testbench's own models
+// One instance of ol_mbist with its models, the tests and their helpers
 
 module ol_tb_node #(
   parameter int unsigned NUM_MEMS = 2,
-  parameter int unsigned INDEX = 0
+  parameter int unsigned INDEX = 0,
+  parameter bit CHAINED = 1'b1
 ) (
   input  logic clk_i,
   input  logic tck_i,
@@ -31,8 +32,8 @@ module ol_tb_node #(
   localparam geom_t [MAX_MEMS-1:0] GEOM = GEOM_MIXED;
 
   // Resets and strap
-  // The clock and TCK come from the chain. tb_setup still draws a TCK period, a phase and a
-  // strap, and chain_setup sets the strap back to the instance number.
+  // The clock comes from the parent. In a chain so does TCK, and chain_setup sets the strap
+  // that tb_setup drew back to the instance number.
   logic clk;
   logic rst_n = 1'b0;
   logic mem_rst_n = 1'b0;
@@ -76,11 +77,31 @@ module ol_tb_node #(
   ol_apb_if apb_if (.clk(clk));
   ol_jtag_if jtag_if ();
 
-  assign jtag_if.tck = tck_i;
-  assign jtag_if.tms = tms_i;
-  assign jtag_if.tdi = tdi_i;
-  assign jtag_if.tdo = tdo_o;
-  assign jtag_if.tdo_en = tdo_en_o;
+  assign tdo_o = jtag_if.tdo;
+  assign tdo_en_o = jtag_if.tdo_en;
+
+  // JTAG pins
+  if (CHAINED) begin : g_chain_jtag
+    assign jtag_if.tck = tck_i;
+    assign jtag_if.tms = tms_i;
+    assign jtag_if.tdi = tdi_i;
+  end else begin : g_own_jtag
+    initial begin
+      jtag_if.tck = 1'b0;
+      jtag_if.tms = 1'b1;
+      jtag_if.tdi = 1'b0;
+    end
+
+    // TCK free-runs once the seed has set its period and phase
+    initial begin
+      wait (tck_running);
+      #(tck_phase);
+      forever begin
+        #(tck_period / 2) jtag_if.tck = 1'b1;
+        #(tck_period / 2) jtag_if.tck = 1'b0;
+      end
+    end
+  end
 
   initial begin
     jtag_if.trst_n = 1'b0;
@@ -100,12 +121,12 @@ module ol_tb_node #(
     .clk_i(clk),
     .rst_ni(rst_n),
     .mem_rst_ni(mem_rst_n),
-    .tck_i(tck_i),
+    .tck_i(jtag_if.tck),
     .trst_ni(jtag_if.trst_n),
-    .tms_i(tms_i),
-    .tdi_i(tdi_i),
-    .tdo_o(tdo_o),
-    .tdo_en_o(tdo_en_o),
+    .tms_i(jtag_if.tms),
+    .tdi_i(jtag_if.tdi),
+    .tdo_o(jtag_if.tdo),
+    .tdo_en_o(jtag_if.tdo_en),
     .strap_i(strap),
     .psel_i(apb_if.psel),
     .penable_i(apb_if.penable),
@@ -280,6 +301,7 @@ module ol_tb_node #(
 
   task automatic macro_command(int mem, int kind, int addr = 0, longint unsigned data = 0,
                                string path = "");
+    /*verilator no_inline_task*/
     macro_kind = kind;
     macro_addr = addr;
     macro_data = data;
@@ -288,8 +310,8 @@ module ol_tb_node #(
     wait (!macro_req[mem]);
   endtask
 
-  // The chain's watchdog ends the run
-  longint watchdog_limit;
+  // The parent's watchdog ends the run
+  longint watchdog_limit = 3_000_000;
   int unsigned test_seed;
 
   `include "ol_tb_lib.svh"
@@ -408,6 +430,8 @@ module ol_tb_node #(
                         (status >> STATUS_FIFO_COUNT_SHIFT) & 5'h1F, fifo_left()));
   endtask
 
+  ol_chain_port chain;
+
   // One pop through the chain, with polls that must repeat the result and pop nothing
   task automatic pop_through_chain();
     tb_log_t popped;
@@ -415,10 +439,10 @@ module ol_tb_node #(
     bit [31:0] entry;
     bit [31:0] mask_lo;
     bit [31:0] mask_hi;
-    tb_chain.chain_read(INDEX, ra("FIFO_POP"), entry);
+    chain.read(INDEX, ra("FIFO_POP"), entry);
     repeat ($urandom_range(1, 2)) begin
       jtag_result_t result;
-      tb_chain.chain_poll(INDEX, result);
+      chain.poll(INDEX, result);
       if (result.rdata != entry)
         tb_fail($sformatf("instance %0d: a poll of FIFO_POP read 0x%08h after 0x%08h", INDEX,
                           result.rdata, entry));
@@ -427,8 +451,8 @@ module ol_tb_node #(
       if (entry != 0) tb_fail($sformatf("instance %0d: empty FIFO_POP read 0x%08h", INDEX, entry));
       return;
     end
-    tb_chain.chain_read(INDEX, ra("FIFO_MASK_LO"), mask_lo);
-    tb_chain.chain_read(INDEX, ra("FIFO_MASK_HI"), mask_hi);
+    chain.read(INDEX, ra("FIFO_MASK_LO"), mask_lo);
+    chain.read(INDEX, ra("FIFO_MASK_HI"), mask_hi);
     popped.addr = entry[12:0];
     popped.element = entry[16:13];
     popped.step = entry[18:17];

@@ -432,6 +432,13 @@ package ol_tb_pkg;
     endtask
   endclass
 
+  // Register reads of one instance of a JTAG chain, which the chain's instances use for their
+  // own checks
+  virtual class ol_chain_port;
+    pure virtual task read(int node, int unsigned addr, output bit [31:0] data);
+    pure virtual task poll(int node, output jtag_result_t result);
+  endclass
+
   typedef struct {
     bit we;
     int addr;

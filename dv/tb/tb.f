@@ -3,6 +3,7 @@ ol_tb_pkg.sv
 ol_tb_if.sv
 ol_mem_model.sv
 ol_fuse_model.sv
+ol_tb_node.sv
 tb.sv
 ../formal/ol_collar_order_check.sv
 ../formal/ol_resp_check.sv

@@ -181,18 +181,40 @@ module tb_chain #(
       access_scan(node, access_word(1'b1, write, addr, wdata), result, rti_cycles);
       access_scan(node, access_word(1'b0, 1'b0, 12'h0, $urandom), result, 1);
     endtask
+
+    function void check(jtag_result_t result, bit expect_error, string what);
+      if (!result.ready) tb_fail({what, ": not ready at the capture"});
+      if (result.overrun) tb_fail({what, ": overrun"});
+      if (result.in_reset) tb_fail({what, ": reset flag"});
+      if (result.zero != 0) tb_fail({what, ": bits 45:36 not zero"});
+      if (result.error != expect_error)
+        tb_fail($sformatf("%s: error flag %0d, expected %0d", what, result.error, expect_error));
+    endfunction
+  endclass
+
+  // Reads for the instances' own checks
+  class ol_chain_link extends ol_chain_port;
+    ol_chain_host host;
+
+    function new(ol_chain_host host);
+      this.host = host;
+    endfunction
+
+    task read(int node, int unsigned addr, output bit [31:0] data);
+      jtag_result_t result;
+      host.chain_access(node, 1'b0, 12'(addr), $urandom, result);
+      host.check(result, 1'b0, $sformatf("instance %0d: TAP read of 0x%03h", node, addr));
+      data = result.rdata;
+    endtask
+
+    task poll(int node, output jtag_result_t result);
+      host.access_scan(node, ol_jtag_driver::access_word(1'b0, 1'b0, 12'h0, $urandom), result, 1);
+      host.check(result, 1'b0, $sformatf("instance %0d: poll", node));
+    endtask
   endclass
 
   ol_chain_host host;
-
-  task automatic chain_check(jtag_result_t result, bit expect_error, string what);
-    if (!result.ready) tb_fail({what, ": not ready at the capture"});
-    if (result.overrun) tb_fail({what, ": overrun"});
-    if (result.in_reset) tb_fail({what, ": reset flag"});
-    if (result.zero != 0) tb_fail({what, ": bits 45:36 not zero"});
-    if (result.error != expect_error)
-      tb_fail($sformatf("%s: error flag %0d, expected %0d", what, result.error, expect_error));
-  endtask
+  ol_chain_link link;
 
   task automatic chain_write(int node, int unsigned addr, bit [31:0] data,
                              bit expect_error = 1'b0);
@@ -200,21 +222,20 @@ module tb_chain #(
     // the instance's functional monitor follows production starts
     if (addr == node0.ra("CMD")) `ON_NODE(node, note_command(data))
     host.chain_access(node, 1'b1, 12'(addr), data, result);
-    chain_check(result, expect_error, $sformatf("instance %0d: TAP write 0x%08h to 0x%03h", node,
-                                                data, addr));
+    host.check(result, expect_error, $sformatf("instance %0d: TAP write 0x%08h to 0x%03h", node,
+                                               data, addr));
   endtask
 
   task automatic chain_read(int node, int unsigned addr, output bit [31:0] data,
                             input bit expect_error = 1'b0);
     jtag_result_t result;
     host.chain_access(node, 1'b0, 12'(addr), $urandom, result);
-    chain_check(result, expect_error, $sformatf("instance %0d: TAP read of 0x%03h", node, addr));
+    host.check(result, expect_error, $sformatf("instance %0d: TAP read of 0x%03h", node, addr));
     data = result.rdata;
   endtask
 
   task automatic chain_poll(int node, output jtag_result_t result);
-    host.access_scan(node, ol_jtag_driver::access_word(1'b0, 1'b0, 12'h0, $urandom), result, 1);
-    chain_check(result, 1'b0, $sformatf("instance %0d: poll", node));
+    link.poll(node, result);
   endtask
 
   function automatic bit [31:0] idcode_of(int node);
@@ -283,6 +304,11 @@ module tb_chain #(
   // The model calls of the four setups must not interleave, so the setups run one by one.
   task automatic chain_setup(int unsigned seed);
     host = new(jtag_if);
+    link = new(host);
+    node0.chain = link;
+    node1.chain = link;
+    node2.chain = link;
+    node3.chain = link;
     node0.chain_setup(seed);
     node1.chain_setup(seed);
     node2.chain_setup(seed);
