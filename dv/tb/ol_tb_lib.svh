@@ -628,12 +628,11 @@ task automatic tb_setup();
     monitors[m] = new(func_vifs[m], scoreboards[m], mem_col_bits(m));
     traffic[m] = new(func_vifs[m], m, mem_words(m), mem_width(m));
   end
+  // Each object forks its own process. A fork here that named monitors[k] with a loop
+  // variable k would hand every process the last k in Verilator.
   for (int m = 0; m < NUM_MEMS; m++) begin
-    automatic int k = m;
-    fork
-      monitors[k].run();
-      traffic[k].run();
-    join_none
+    monitors[m].start();
+    traffic[m].start();
   end
   fork
     watch_tap_commands();

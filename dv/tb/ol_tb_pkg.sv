@@ -524,6 +524,12 @@ package ol_tb_pkg;
       waited = 0;
     endtask
 
+    task start();
+      fork
+        run();
+      join_none
+    endtask
+
     // A held request keeps its payload until the collar takes it
     task run();
       vif.cb.req <= 1'b0;
@@ -756,6 +762,12 @@ package ol_tb_pkg;
     function void fail(string what);
       tb_fail($sformatf("memory %0d: %s", mem, what));
     endfunction
+
+    task start();
+      fork
+        run();
+      join_none
+    endtask
 
     task run();
       bit prev_transfer;
