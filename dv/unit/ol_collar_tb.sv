@@ -193,8 +193,11 @@ module ol_collar_tb;
     $finish;
   endfunction
 
-  // Random numbers from the seed alone, the same in every simulator
+  // Random numbers from the seed alone, the same in every simulator. The traffic block draws
+  // from a stream of its own, because the test thread draws at the same falling edges and the
+  // order of the two processes in that time step would otherwise pick every number.
   logic [63:0] rng_state;
+  logic [63:0] traffic_rng_state;
 
   function automatic logic [63:0] rand64();
     rng_state ^= rng_state << 13;
@@ -335,6 +338,9 @@ module ol_collar_tb;
   endfunction
 
   always @(negedge clk) begin
+    logic [63:0] test_rng_state;
+    test_rng_state = rng_state;
+    rng_state = traffic_rng_state;
     if (!req_active && traffic_on && chance(load_pct)) begin
       req_active = 1'b1;
       req_we = rand64() % 2 == 0;
@@ -343,6 +349,8 @@ module ol_collar_tb;
       req_wdata = rand64();
       req_bmask = chance(50) ? '1 : rand64();
     end
+    traffic_rng_state = rng_state;
+    rng_state = test_rng_state;
     func_req = req_active;
     func_we = req_we;
     func_addr = req_addr;
@@ -1070,6 +1078,7 @@ module ol_collar_tb;
       rng_state = 64'h1;
     end
     void'(rand64());
+    traffic_rng_state = rand64() | 64'h1;
     load_pct = 50;
     if ($value$plusargs("load=%d", value)) begin
       load_pct = value;
