@@ -100,10 +100,11 @@ def simulate(run, args):
     os.makedirs(work)
     log_path = os.path.join(work, "run.log")
     # The seed also fills every register and memory of a unit testbench at time zero. The
-    # top-level testbench starts from zeros, because its rst_ni is low from time zero without a
-    # falling edge, so a random reset synchronizer could leave reset at the first clock edge
-    # and fire the assertions on random state.
-    start = "0" if run["config"].isdigit() else "2"
+    # top-level testbench and the chain start from zeros, because their rst_ni is low from time
+    # zero without a falling edge, so a random reset synchronizer could leave reset at the first
+    # clock edge and fire the assertions on random state.
+    benches = {os.path.splitext(os.path.basename(path))[0] for path in args.bench}
+    start = "0" if run["config"].isdigit() or run["config"] in benches else "2"
     command = [os.path.abspath(os.path.join(args.out, f"c{run['config']}", "sim")),
                f"+test={run['test']}", f"+seed={run['seed']}", f"+verilator+rand+reset+{start}",
                f"+verilator+seed+{run['seed']}",
@@ -209,7 +210,12 @@ def main():
               f"({run['seconds']:.0f} s)" + (f": {run['problem']}" if run["problem"] else ""))
         if run["problem"] and not run["known"]:
             failed.append(run)
-    data = [run["data"] for run in done if os.path.isfile(run["data"])]
+    # A known run still counts toward the figures, so its data file must be there too.
+    missing = [run for run in done if not os.path.isfile(run["data"])]
+    data = [run["data"] for run in done if run not in missing]
+    if not data:
+        print("coverage: no run left a data file")
+        return 1
 
     # merge
     merged = os.path.join(args.out, "merged.dat")
@@ -218,8 +224,11 @@ def main():
     if problem:
         print(f"coverage: verilator_coverage failed ({problem}), see {args.out}/merge.log")
         return 1
-    execute(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"), merged],
-            os.path.join(args.out, "annotate.log"), None, args.timeout)
+    problem, _ = execute(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
+                          merged], os.path.join(args.out, "annotate.log"), None, args.timeout)
+    if problem:
+        print(f"coverage: annotation failed ({problem}), see {args.out}/annotate.log")
+        return 1
     try:
         points = read_points(merged)
     except ValueError as error:
@@ -304,6 +313,10 @@ def main():
     if failed:
         print(f"coverage: {len(failed)} runs failed: " +
               " ".join(f"{run['test']}/{run['config']}/{run['seed']}" for run in failed))
+        status = 1
+    if missing:
+        print(f"coverage: {len(missing)} runs left no data file: " +
+              " ".join(f"{run['test']}/{run['config']}/{run['seed']}" for run in missing))
         status = 1
     print(f"coverage: {len(done)} runs, {time.monotonic() - started:.0f} s, "
           f"report in {report_path}")
