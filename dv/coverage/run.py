@@ -13,6 +13,7 @@ import collections
 import concurrent.futures as futures
 import os
 import re
+import resource
 import shlex
 import shutil
 import signal
@@ -318,8 +319,9 @@ def main():
         print(f"coverage: {len(missing)} runs left no data file: " +
               " ".join(f"{run['test']}/{run['config']}/{run['seed']}" for run in missing))
         status = 1
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"coverage: {len(done)} runs, {time.monotonic() - started:.0f} s, "
-          f"report in {report_path}")
+          f"{usage.ru_utime + usage.ru_stime:.0f} s of CPU, report in {report_path}")
     return status
 
 
