@@ -1119,7 +1119,10 @@ module ol_collar_tb;
     $display("test %s on memory %0d (%s), seed %0d, load %0d%%", test_name, mem_index,
              DUT_NAMES[dut_sel], seed, load_pct);
 
-    // Random contents, known to the scoreboard
+    // Random contents, known to the scoreboard. The backdoor goes through the macro's repair
+    // inputs, so it waits for a clock edge in reset. At time zero a two-state simulator can see
+    // a random repair there, because rst_n starts low without a falling edge.
+    repeat (3) @(negedge clk);
     forget_all();
     for (int unsigned addr = 0; addr < words; addr++) begin
       last_write[addr] = rand64() & data_mask;
@@ -1127,7 +1130,6 @@ module ol_collar_tb;
       mem_poke(addr, last_write[addr]);
     end
 
-    repeat (3) @(negedge clk);
     rst_n = 1'b1;
     resync();
     load_repair();
