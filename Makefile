@@ -131,12 +131,13 @@ $(ELAB_RUNS): elab-%:
 # coverage
 # One Verilator build per configuration serves every test of the list. The testbench keeps its
 # tasks out of line with no_inline_task, which Verilator reports as IMPURE because they use
-# module variables, so that warning is off. Verilator and the C++ compiler run without
-# optimisation, and the C++ is split into small files that compile in parallel.
+# module variables, so that warning is off. The C++ is split into small files that compile in
+# parallel. The code that runs every cycle is compiled with -O1, without which the longest runs
+# miss the run limit, and the code that runs once stays at -O0 to keep the build short.
 COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique -O0 \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000 \
-  -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 
 coverage:
 	@mkdir -p $(BUILD)/coverage
