@@ -462,8 +462,8 @@ module ol_tb_node #(
     if (!entry[31] || popped.mem != expected.mem || popped.addr != expected.addr ||
         popped.element != expected.element || popped.step != expected.step ||
         popped.mask != expected.mask)
-      tb_fail($sformatf("instance %0d: FIFO entry %0d popped as 0x%08h %p, model %p", INDEX,
-                        popped_log.size(), entry, popped, expected));
+      tb_fail($sformatf("instance %0d: FIFO entry %0d popped as 0x%08h (%s), model %s", INDEX,
+                        popped_log.size(), entry, log_text(popped), log_text(expected)));
     popped_log.push_back(expected);
     check_fifo_count($sformatf("after pop %0d", popped_log.size()));
   endtask
