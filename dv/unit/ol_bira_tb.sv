@@ -1080,6 +1080,7 @@ module ol_bira_tb;
 
     case (test)
       "bira_random": test_random(RANDOM_MAPS, seed);
+      "bira_random_short": test_random(RANDOM_MAPS / 10, seed);
       "bira_row_bits": test_row_bits();
       "bira_fuse_must3": test_fuse_must3();
       "bira_overflow": test_overflow();
