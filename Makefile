@@ -87,7 +87,7 @@ MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
-	@echo "make ci        lint, test, elab, formal and mutants, as CI runs them"
+	@echo "make ci        lint, test, elab, formal, mutants and coverage, as CI runs them"
 	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS)"
 	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
@@ -99,8 +99,7 @@ help:
 	@echo "make pnr       layout of $(PNR_TOP) with its pass check, equivalence and netlist tests"
 	@echo "make check-tools, make tool-versions"
 
-# Coverage is left out of ci until its Verilator runs pass and fit the time (doc/known_issues.rst).
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # lint
 lint: $(LINT_RUNS)
