@@ -12,26 +12,14 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Coverage in CI, and the 90% coverage target
-     - ``make coverage`` builds the top-level testbench in Verilator in about two minutes, but
-       it is not part of ``make ci``, because 11 of its 32 runs fail or time out there. Five runs
-       hit the 600 s run limit in the unoptimised build (``dirty_after_run``,
-       ``infield_soft_repair_exhausted``, ``sw_repair_live_window``, ``soak`` and the unit run
-       of ``bira_random``). ``fault_cfid_up``, ``infield_fault`` and the unit run of
-       ``soft_walk`` (seed 4) fail, and so do the three runs marked ``known`` in the coverage
-       list (``boot_fuse_load`` and ``rst_mid_batch`` on "no functional read was checked",
-       ``march_cm_basic`` on "no refused read on the dirty memory"). All of them pass in the
-       simulator at the same seeds, so the testbench's traffic does not yet behave the same in
-       the Verilator build, and the cause is not found. Two candidates are the ``-Wno-IMPURE``
-       ordering of out-of-line testbench tasks and the traffic classes. From the 21 runs that
-       passed, ``make coverage`` measured 83.9% of lines and 77.5% of branches of ``rtl/`` and
-       32 of 75 cover points hit, against the 90% target (coverage total). The files under 90%
-       are ``rtl/ol_apb.sv``, ``rtl/ol_apb_cfg.sv``, ``rtl/ol_mbist.sv``, ``rtl/ol_online.sv``,
-       ``rtl/ol_pkg.sv``, ``rtl/ol_repair.sv``, ``rtl/ol_retain.sv``, ``rtl/ol_sched.sv``,
-       ``rtl/ol_sched_collars.sv``, ``rtl/ol_sched_fit.sv``, ``rtl/ol_sched_requests.sv``,
-       ``rtl/ol_sched_results.sv`` and ``rtl/ol_tap.sv``, mostly because the in-field,
-       soft-repair, retention and soak runs are among those that did not pass. The chain bench
-       is left out of the coverage build, because Verilator's C++ for it does not compile.
+   * - The 90% coverage target
+     - ``make coverage`` measured 93.5% of lines and 89.1% of branches of ``rtl/``, with 46 of
+       75 cover points hit, against 90% of lines and of branches in every file and in total
+       (coverage total). Its 36 runs pass, so it is part of ``make ci``. The files under 90% are
+       ``rtl/ol_online.sv``, ``rtl/ol_pkg.sv``, ``rtl/ol_repair.sv``, ``rtl/ol_sched.sv``,
+       ``rtl/ol_sched_requests.sv``, ``rtl/ol_sched_results.sv`` and ``rtl/ol_tap.sv``. The
+       missed lines, branches and cover points are in ``build/coverage/report.txt`` and its
+       annotated sources.
 
 Weaknesses
 ----------
@@ -41,6 +29,10 @@ Weaknesses
 
    * - Item
      - Reason
+   * - ``watch_members`` relies on the coverage build's optimisation
+     - It forks a watcher per member in a loop, with the member index in an automatic variable.
+       Verilator 5.052 with ``-O0`` hands every such process the last index, so the coverage
+       build must keep its optimisation on (see "Coverage" in the verification document).
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.

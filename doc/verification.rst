@@ -1067,28 +1067,22 @@ Coverage
 ``make coverage`` measures line and branch coverage of ``rtl/`` and reports every cover point.
 The simulator counts no line or branch coverage, so the target builds the testbenches with
 Verilator instead. ``dv/coverage/run.py`` builds each testbench of ``dv/coverage/coverage.list``
-once: the top-level testbench at ``NUM_MEMS`` 16 and the three unit testbenches. Every run of
-the list then starts the build of its testbench with ``+test=`` and ``+seed=``. A unit
-testbench also gets ``+verilator+rand+reset+2``, so that its registers and memories start from
-values drawn from the seed. The top-level testbench starts from zeros
-(``+verilator+rand+reset+0``). Its ``rst_ni`` is low from time zero, and Verilator sees no
-falling edge there, so a reset synchronizer that starts at one leaves reset at the first clock
-edge and the assertions fire on random state. Most top-level runs failed that way at the
-first edge with random values. The runs go in parallel, one per core. A run passes as it does in
-the simulator, by its ``TEST PASSED`` line and no error.
+once: the top-level testbench at ``NUM_MEMS`` 16, the chain of four instances and the three unit
+testbenches. Every run of the list then starts the build of its testbench with ``+test=`` and
+``+seed=``. A unit testbench also gets ``+verilator+rand+reset+2``, so that its registers and
+memories start from values drawn from the seed. The top-level testbench and the chain start
+from zeros (``+verilator+rand+reset+0``). Their ``rst_ni`` is low from time zero, and Verilator
+sees no falling edge there, so a reset synchronizer that starts at one leaves reset at the first
+clock edge and the assertions fire on random state. The runs go in parallel, one per core. A
+run passes as it does in the simulator, by its ``TEST PASSED`` line and no error.
 
-The list holds every unit-testbench test and sixteen top-level tests at ``NUM_MEMS`` 16, each
-with the seed of its first line in ``dv/tests/tests.list``. The top-level tests were picked to
-reach every block of the design: the March engine and its faults, microcode, registers over APB
-and JTAG, resets, the fuse load, BIRA, in-field runs with soft repair, software repair and the
-soak test. A top-level test runs about ten times slower in the unoptimised coverage build than in
-the simulator (``commit_last_element`` took 187 s against 19 s), so the full list of 94
-top-level tests would take about forty minutes on eight cores. The one-memory build is left
-out. Its RTL is the same code at a smaller size, and a second top-level build would add its
-whole build time.
-The chain of four instances is left out too, because Verilator 5.052 writes a struct type of
-the macro model once per instance of the chain's node into one header, and the C++ compiler
-refuses the second definition.
+The list holds every unit-testbench test, sixteen top-level tests at ``NUM_MEMS`` 16 and the
+four chain tests, each with the seed of its first line in ``dv/tests/tests.list``. The top-level
+tests were picked to reach every block of the design: the March engine and its faults,
+microcode, registers over APB and JTAG, resets, the fuse load, BIRA, in-field runs with soft
+repair, software repair and the soak test. The chain tests add the TAP in BYPASS and IDCODE
+with four instances on one chain. The one-memory build is left out. Its RTL is the same code at
+a smaller size, and a second top-level build would add its whole build time.
 
 ``verilator_coverage`` merges the runs' data into ``build/coverage/merged.dat`` and writes
 annotated sources to ``build/coverage/annotated``. The script reads the merged file and folds
@@ -1098,10 +1092,52 @@ testbenches, models and bound checkers are excluded in ``dv/coverage/ol_coverage
 the figures are of ``rtl/`` only. Lines whose text is listed in ``dv/coverage/exclusions.tsv``
 leave the counts, each with its reason. The target is 90% of lines and 90% of branches in every
 file and in total. A figure below it must be named in ``doc/known_issues.rst``, or the target
-fails. A missing tool, a failed build or run, or a line of the merged file that the script
-cannot read also fails it. The report ends with every cover statement, the ``OL_COVER``
-properties of the RTL and the cover statements of the bound checkers, as hit or missed. The
-testbenches have no covergroups.
+fails. A missing tool, a failed build, a failed or timed-out run, a run that left no data file,
+a failed merge or annotation, or a line of the merged file that the script cannot read also
+fails it. The report ends with every cover statement, the ``OL_COVER`` properties of the RTL and
+the cover statements of the bound checkers, as hit or missed. The testbenches have no
+covergroups.
+
+Runs that differed from the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Six runs passed in the simulator and failed in the Verilator build. Each came down to one
+construct, and none was in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Cause
+     - Change
+   * - ``fault_cfid_up``, ``infield_fault``, ``boot_fuse_load``, ``rst_mid_batch`` ("no
+       functional read was checked") and ``march_cm_basic`` ("no refused read on the dirty
+       memory")
+     - ``tb_setup`` forked ``monitors[k].run()`` and ``traffic[k].run()`` in a loop over the
+       memories, with ``k`` an automatic copy of the loop index. With Verilator's ``-O0`` the
+       forked processes share one copy of ``k`` and read it after the loop has ended, so every
+       monitor and traffic generator ran on memory 15 and the other memories had no functional
+       traffic. This is a limitation of Verilator 5.052 at ``-O0``. The same fork in a small
+       example runs correctly without ``-O0``.
+     - Each monitor and traffic object forks its own ``run()`` through ``start()``. The
+       simulator's output of ``march_cm_basic`` is unchanged by this, down to the per-memory
+       counts.
+   * - ``soft_walk`` of the collar unit testbench at seed 4
+     - The traffic block (``always @(negedge clk)``) and the test thread drew from one random
+       state at the same falling edges, so their order in the time step decided every number
+       after it, and the two simulators ran different stimulus from one seed.
+     - The traffic block has a random stream of its own. Both builds then print the same
+       counts for seeds 1 to 16.
+   * - ``soft_walk`` of the collar unit testbench at seed 40, found while checking the above
+     - The testbench preloaded the macro at time zero through the backdoor, which follows the
+       macro's repair inputs. In the simulator those are unknown at time zero and remap nothing.
+       In Verilator the collar's repair register holds random bits until the first clock edge in
+       reset, so a preload could land in a spare row.
+     - The preload waits three clock edges in reset.
+
+Note that ``watch_members`` in the in-field tests still forks in a loop the same way. It works
+only because the coverage build no longer uses Verilator's ``-O0`` (see below), so that option
+must not come back.
 
 Build time
 ~~~~~~~~~~
@@ -1131,18 +1167,13 @@ and only the sizes compare well.
      - Verilator itself had not finished after 5 minutes of CPU and 2.8 GB, against about a
        minute and a half for the default build, and the 1800 s build time-out ended it. Not
        kept.
-   * - ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1`` and ``-O1`` for Verilator
-     - Tried only together with ``public`` above, so no result of its own.
    * - ``--x-assign unique --x-initial unique``
      - Kept, so that ``+verilator+rand+reset+2`` draws the initial values of a unit testbench
        from the seed. No effect on the build time was measured.
    * - One build per configuration shared by every test through ``+test=``
      - The testbench already chose its test at run time, so every run of a build reuses it.
-   * - The unit testbenches with the same options
-     - 186 s (``ol_march_tb``) to 401 s (``ol_bira_tb``) under the same load.
-
-   * - ``/*verilator no_inline_task*/`` in every task and function of ``tb`` and the
-       functions of ``ol_tb_pkg``, with ``-Wno-IMPURE``
+   * - ``/*verilator no_inline_task*/`` in every task and function of the testbench that does
+       not fork, with ``-Wno-IMPURE``
      - Verilator refuses the comment in a task that uses module variables (``IMPURE``) unless
        that warning is turned off. With it off, the largest C++ file is 3 MB and the build
        compiled. Tasks that fork, and every task that calls one, were left inline, so each test
@@ -1150,31 +1181,53 @@ and only the sizes compare well.
    * - ``--output-split 20000 --output-split-cfuncs 2000``
      - Kept together with the comment, so the C++ is spread over many files that compile in
        parallel.
+   * - Verilator's default optimisation, ``OPT_FAST=-O1 OPT_GLOBAL=-O1`` and ``OPT_SLOW=-O0``
+       for the C++ compiler
+     - Kept. With ``-O0`` everywhere five runs hit the 600 s run limit. Now the longest
+       top-level run (``infield_soft_repair_exhausted``) takes 215 s and ``soak`` 78 s at a load
+       average near 100. The build of the march unit testbench took 172 s against 89 s, and the
+       top-level build about 30 minutes at that load.
+   * - ``bira_random_short``, the first 2,000 of the 20,000 maps of ``bira_random``
+     - ``bira_random`` of the BIRA unit testbench still passed 600 s, so the list runs this
+       shorter variant. The agreement figure over all maps stays with the simulator's run.
 
-``make coverage`` therefore builds with Verilator's ``-O0`` and ``-O0`` for every C++ file,
-keeps the testbench's helpers out of line and splits the C++. The top-level build took 109 s on
-eight cores at a load average near 40, and 207 s while the three unit builds ran beside it. The
-run time of the list, not the build, now sets the length of the target (see below).
+``make coverage`` therefore builds with Verilator's default optimisation, compiles the code that
+runs every cycle with ``-O1`` and the rest with ``-O0``, keeps the testbench's helpers out of
+line and splits the C++. The coverage counters are inserted before Verilator optimises, and
+they survive it. The ``march_cm_up`` and ``abort`` runs of the march unit testbench gave the
+same line, branch and cover-point figures in both builds, and the same hit or missed state for
+each of the 415 points. Ten counts of combinational blocks differed, because ``-O0`` evaluates
+them more often.
 
-Two things in the testbench had to change for the Verilator build, without touching a check.
-Verilator 5.052 cannot format an unpacked struct with ``%p``, so repairs, fail-log entries and
-expected results are printed field by field through ``repair_text``, ``log_text`` and
-``result_text``. And the forked counting loop of ``count_macro_accesses`` waited on an event of
-``func_vifs[m]`` with ``m`` a task argument, which Verilator evaluated before the fork had copied
-it and stopped on a null pointer. The memory index is now a module variable. Note that
+Two further things in the testbench had to change for the Verilator build, without touching a
+check. Verilator 5.052 cannot format an unpacked struct with ``%p``, so repairs, fail-log
+entries and expected results are printed field by field through ``repair_text``, ``log_text``
+and ``result_text``. And the forked counting loop of ``count_macro_accesses`` waited on an event
+of ``func_vifs[m]`` with ``m`` a task argument, which Verilator evaluated before the fork had
+copied it and stopped on a null pointer. The memory index is now a module variable. Note that
 ``-Wno-IMPURE`` leaves Verilator free to order a module variable written by an out-of-line task
 differently from the simulator. Every run must still pass its own checks, so such a difference
 would show as a failed run and not as a wrong figure.
 
+The chain bench did not compile in the optimised build. Verilator inlines each macro model into
+its node, and the node has four parameterisations in the chain (``INDEX`` 0 to 3). The
+``fault_t`` struct declared inside ``ol_mem_model`` then came out once per node, in four headers
+under one C++ name, and the compiler refused the second definition. The top-level testbench has
+one node, so it never showed there. ``dv/coverage/ol_coverage.vlt`` keeps ``ol_mem_model`` out of
+line (``no_inline``), which writes the struct once per macro geometry, and the four chain tests
+are in the list again.
+
 Results
 ~~~~~~~
 
-``make coverage`` was run once on this tree and failed: 21 of its 32 runs passed, and the other
-11 failed or hit the 600 s run limit in the Verilator build (see the known-issues list), so the
-target is not part of ``make ci`` yet. The figures below are from the 21 runs that passed. No
-in-field, soft-repair, retention or soak test of the top level is among them, which is why
-``ol_online``, ``ol_retain`` and ``ol_repair`` are low. The merge is the one ``make coverage``
-makes, with every instance folded together and no exclusion listed.
+``make coverage`` with ``JOBS=3`` ran the 36 runs of the list on this tree, and every run passed.
+The machine was shared at a load average of 60 to 110 on eight cores. The top-level build took
+1,809 s, the chain 1,188 s and the unit testbenches 228 to 468 s, in parallel. The runs took
+923 s of wall-clock time and 788 s of CPU in all, the longest being
+``infield_soft_repair_exhausted`` (215 s). The chain was built and its four runs made after the
+others, once ``ol_mem_model`` was kept out of line, and ``bira_random_short`` likewise, in the
+same build folder. The figures below are from the merge of all 36 runs, with every instance
+folded together and no exclusion listed.
 
 .. list-table::
    :header-rows: 1
@@ -1183,11 +1236,11 @@ makes, with every instance folded together and no exclusion listed.
      - Lines
      - Branches
    * - ``rtl/ol_apb.sv``
-     - 144 of 154 (93.5%)
-     - 44 of 50 (88.0%)
+     - 152 of 154 (98.7%)
+     - 49 of 50 (98.0%)
    * - ``rtl/ol_apb_cfg.sv``
-     - 18 of 21 (85.7%)
-     - 25 of 30 (83.3%)
+     - 21 of 21 (100.0%)
+     - 28 of 30 (93.3%)
    * - ``rtl/ol_apb_view.sv``
      - 19 of 19 (100.0%)
      - 6 of 6 (100.0%)
@@ -1202,31 +1255,31 @@ makes, with every instance folded together and no exclusion listed.
      - 32 of 32 (100.0%)
    * - ``rtl/ol_diag.sv``
      - 23 of 23 (100.0%)
-     - 9 of 10 (90.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_fifo.sv``
      - 13 of 13 (100.0%)
      - 8 of 8 (100.0%)
    * - ``rtl/ol_march.sv``
-     - 113 of 123 (91.9%)
-     - 53 of 58 (91.4%)
+     - 114 of 123 (92.7%)
+     - 56 of 58 (96.6%)
    * - ``rtl/ol_mbist.sv``
      - 19 of 19 (100.0%)
-     - 8 of 10 (80.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_online.sv``
-     - 57 of 152 (37.5%)
-     - 19 of 92 (20.7%)
+     - 116 of 152 (76.3%)
+     - 54 of 92 (58.7%)
    * - ``rtl/ol_pkg.sv``
      - 30 of 37 (81.1%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_repair.sv``
-     - 138 of 190 (72.6%)
-     - 54 of 72 (75.0%)
+     - 168 of 190 (88.4%)
+     - 66 of 72 (91.7%)
    * - ``rtl/ol_resp.sv``
      - 17 of 17 (100.0%)
-     - 9 of 10 (90.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_retain.sv``
-     - 12 of 23 (52.2%)
-     - 7 of 14 (50.0%)
+     - 23 of 23 (100.0%)
+     - 13 of 14 (92.9%)
    * - ``rtl/ol_rst_ctrl.sv``
      - 20 of 22 (90.9%)
      - 10 of 10 (100.0%)
@@ -1234,20 +1287,20 @@ makes, with every instance folded together and no exclusion listed.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_sched.sv``
-     - 95 of 117 (81.2%)
-     - 48 of 64 (75.0%)
+     - 112 of 117 (95.7%)
+     - 55 of 64 (85.9%)
    * - ``rtl/ol_sched_collars.sv``
-     - 38 of 44 (86.4%)
+     - 44 of 44 (100.0%)
      - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_fit.sv``
      - 17 of 17 (100.0%)
-     - 8 of 10 (80.0%)
+     - 10 of 10 (100.0%)
    * - ``rtl/ol_sched_requests.sv``
-     - 12 of 17 (70.6%)
-     - 8 of 10 (80.0%)
+     - 15 of 17 (88.2%)
+     - 9 of 10 (90.0%)
    * - ``rtl/ol_sched_results.sv``
      - 14 of 14 (100.0%)
-     - 21 of 26 (80.8%)
+     - 23 of 26 (88.5%)
    * - ``rtl/ol_stage.sv``
      - 10 of 10 (100.0%)
      - 2 of 2 (100.0%)
@@ -1256,14 +1309,13 @@ makes, with every instance folded together and no exclusion listed.
      - 4 of 4 (100.0%)
    * - ``rtl/ol_tap.sv``
      - 78 of 85 (91.8%)
-     - 47 of 60 (78.3%)
+     - 48 of 60 (80.0%)
    * - total
-     - 1205 of 1437 (83.9%)
-     - 541 of 698 (77.5%)
+     - 1343 of 1437 (93.5%)
+     - 622 of 698 (89.1%)
 
-These runs hit 32 of the 75 cover points. Among the missed are every cover point of
-``ol_online``, those of ``ol_retain``, and ``c_boundary``, ``c_fifo_stall`` and
-``c_inject_held`` of ``ol_march``. The full list is at the end of ``build/coverage/report.txt``.
+The runs hit 46 of the 75 cover points. The full list is at the end of
+``build/coverage/report.txt``.
 
 Mutants
 -------
