@@ -93,7 +93,7 @@ MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
 help:
-	@echo "make ci        lint, test, elab, formal and mutants, as CI runs them"
+	@echo "make ci        lint, test, elab, formal, mutants and coverage, as CI runs them"
 	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS), and an illegal build refused"
 	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
 	@echo "make soak      SEEDS=N seeds of soak per configuration from SOAK_FIRST, logs in $(BUILD)/soak"
@@ -106,8 +106,7 @@ help:
 	@echo "make pnr       layout of $(PNR_TOP) with its pass check, equivalence and netlist tests"
 	@echo "make check-tools, make tool-versions"
 
-# Coverage is left out of ci until its Verilator runs pass and fit the time (doc/known_issues.rst).
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # lint
 lint: $(LINT_RUNS) lint-refused
@@ -160,12 +159,13 @@ $(ELAB_RUNS): elab-%:
 # coverage
 # One Verilator build per configuration serves every test of the list. The testbench keeps its
 # tasks out of line with no_inline_task, which Verilator reports as IMPURE because they use
-# module variables, so that warning is off. Verilator and the C++ compiler run without
-# optimisation, and the C++ is split into small files that compile in parallel.
+# module variables, so that warning is off. The C++ is split into small files that compile in
+# parallel. The code that runs every cycle is compiled with -O1, without which the longest runs
+# miss the run limit, and the code that runs once stays at -O0 to keep the build short.
 COVERAGE_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique -O0 \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000 \
-  -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 
 coverage:
 	@mkdir -p $(BUILD)/coverage

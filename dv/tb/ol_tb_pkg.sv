@@ -432,6 +432,13 @@ package ol_tb_pkg;
     endtask
   endclass
 
+  // Register reads of one instance of a JTAG chain, which the chain's instances use for their
+  // own checks
+  virtual class ol_chain_port;
+    pure virtual task read(int node, int unsigned addr, output bit [31:0] data);
+    pure virtual task poll(int node, output jtag_result_t result);
+  endclass
+
   typedef struct {
     bit we;
     int addr;
@@ -515,6 +522,12 @@ package ol_tb_pkg;
       vif.cb.bmask <= mask;
       pending = 1'b1;
       waited = 0;
+    endtask
+
+    task start();
+      fork
+        run();
+      join_none
     endtask
 
     // A held request keeps its payload until the collar takes it
@@ -749,6 +762,12 @@ package ol_tb_pkg;
     function void fail(string what);
       tb_fail($sformatf("memory %0d: %s", mem, what));
     endfunction
+
+    task start();
+      fork
+        run();
+      join_none
+    endtask
 
     task run();
       bit prev_transfer;

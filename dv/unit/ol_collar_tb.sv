@@ -193,8 +193,11 @@ module ol_collar_tb;
     $finish;
   endfunction
 
-  // Random numbers from the seed alone, the same in every simulator
+  // Random numbers from the seed alone, the same in every simulator. The traffic block draws
+  // from a stream of its own, because the test thread draws at the same falling edges and the
+  // order of the two processes in that time step would otherwise pick every number.
   logic [63:0] rng_state;
+  logic [63:0] traffic_rng_state;
 
   function automatic logic [63:0] rand64();
     rng_state ^= rng_state << 13;
@@ -460,6 +463,9 @@ module ol_collar_tb;
   endfunction
 
   always @(negedge clk) begin
+    logic [63:0] test_rng_state;
+    test_rng_state = rng_state;
+    rng_state = traffic_rng_state;
     if (!req_active && traffic_on && chance(load_pct)) begin
       req_active = 1'b1;
       req_we = rand64() % 2 == 0;
@@ -468,6 +474,8 @@ module ol_collar_tb;
       req_wdata = rand64();
       req_bmask = chance(50) ? '1 : rand64();
     end
+    traffic_rng_state = rng_state;
+    rng_state = test_rng_state;
     func_req = req_active;
     func_we = req_we;
     func_addr = req_addr;
@@ -1354,6 +1362,7 @@ module ol_collar_tb;
       rng_state = 64'h1;
     end
     void'(rand64());
+    traffic_rng_state = rand64() | 64'h1;
     load_pct = 50;
     if ($value$plusargs("load=%d", value)) begin
       load_pct = value;
@@ -1394,7 +1403,10 @@ module ol_collar_tb;
     $display("test %s on memory %0d (%s), seed %0d, load %0d%%", test_name, mem_index,
              DUT_NAMES[dut_sel], seed, load_pct);
 
-    // Random contents, known to the scoreboard
+    // Random contents, known to the scoreboard. The backdoor goes through the macro's repair
+    // inputs, so it waits for a clock edge in reset. At time zero a two-state simulator can see
+    // a random repair there, because rst_n starts low without a falling edge.
+    repeat (3) @(negedge clk);
     forget_all();
     for (int unsigned addr = 0; addr < words; addr++) begin
       last_write[addr] = rand64() & data_mask;
@@ -1402,7 +1414,6 @@ module ol_collar_tb;
       mem_poke(addr, last_write[addr]);
     end
 
-    repeat (3) @(negedge clk);
     rst_n = 1'b1;
     resync();
     load_repair();
