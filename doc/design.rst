@@ -2,7 +2,7 @@ Olivenite-MBIST design notes
 ============================
 
 These notes describe how the units of ``ol_mbist`` talk to each other. What is seen at the top
-ports and registers is specified in ``interface.rst``. Here we fix the contracts between units,
+ports and registers is given in the interface specification. Here we fix the contracts between units,
 cycle by cycle, so that each unit can be written and tested on its own.
 
 Every type named below lives in ``ol_pkg``. Memory ``m`` has the geometry ``GEOM[m]``: address

@@ -4,8 +4,8 @@ Design review record
 The architecture was reviewed before design work by reviewers who had no part in it and read only
 the requirements and the plan. Each finding below was shown with a concrete failing case, and the
 plan was fixed before the RTL was written. A second reading of the plan added the cases R2-1 to
-R2-6. The last column names the test or run that covers each case (see ``verification.rst`` for
-the test plan, and ``known_issues.rst`` for tests not yet written or passing).
+R2-6. The last column names the test or run that covers each case (see the test plan in
+the verification document, and the known-issues list for tests not yet written or passing).
 
 .. list-table::
    :header-rows: 1

@@ -878,7 +878,7 @@ bound holds through the capture, the chain rotation and the update. An in-field 
 pauses, since a window's words cannot be held out of service for a retention delay.
 
 The window protocol was model-checked before the collar's window logic was written (``make
-model``, described in ``verification.rst``). Writing the models settled these rules, and the
+model``, described in the verification document, section "Window protocol models"). Writing the models settled these rules, and the
 first four were each forced by a counterexample:
 
 - A restore of a word, whether from a slide or close or from the collar's own restore after

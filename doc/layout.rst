@@ -83,7 +83,7 @@ Flow
    reset on.
 
 ``make pnr`` needs ``PDK_ROOT`` and ``FLOW_HOME`` and is not part of ``make ci``. Its outputs go
-to ``build/pnr``. The tools behind each step are listed in ``tools/README.rst``.
+to ``build/pnr``. The tools behind each step are listed in the README of ``tools/``.
 
 To rerun the layout after a change to ``rtl/``, ``make pnr`` is enough, since every step starts
 from the sources. With ``JOBS=4`` on eight busy cores it took 13 minutes: 20 s for

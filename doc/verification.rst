@@ -3,7 +3,7 @@ Olivenite-MBIST verification
 
 We verify ``ol_mbist`` at the top level with a SystemVerilog testbench. The expected results
 come from a transaction-level reference model in C, which the simulator calls through DPI-C. The
-model is written from ``interface.rst``, the register header and the two reference documents,
+model is written from the interface specification, the register header and the two reference documents,
 "March algorithms: element operation sequences and SAF/TF/CF fault coverage" (the March
 algorithm article) and "MBIST test principles, Part 1", and never from the RTL. The SRAM macros
 with their redundancy and the fuse box are behavioural testbench models behind the same digital
@@ -1236,7 +1236,7 @@ elaboration, default arms of cases that name every value of their state register
 for unused memories, which is constant at ``NUM_MEMS`` 16. A line is matched by its text, so an
 unreachable line whose text also stands on a reachable line of the same file stays in the
 counts (for example the assignment under that test in ``ol_sched_collars``). The target is 90% of lines and 90% of branches in every
-file and in total. A figure below it must be named in ``doc/known_issues.rst``, or the target
+file and in total. A figure below it must be named in the known-issues list, or the target
 fails. A missing tool, a failed build, a failed or timed-out run, a run that left no data file,
 a failed merge or annotation, or a line of the merged file that the script cannot read also
 fails it. The report ends with every cover statement, the ``OL_COVER`` properties of the RTL and
@@ -1486,7 +1486,7 @@ not build, or the runner's wall-clock time-out ended the test. Such a row leaves
 line that moved is found by its text if that text is unique in the file, and otherwise its line
 number must be updated. At most two rows may be waived, each with its reason in the status
 column. A survivor that has no test yet and no waiver left is marked ``known`` with its reason
-and listed in ``known_issues.rst``, and the target reports it apart without failing.
+and listed in the known-issues list, and the target reports it apart without failing.
 
 A row whose test column says ``eqy`` is not simulated. The script reads the unit and its
 mutated copy as synthesis reads them, so the assertion code leaves both, and eqy must prove the
