@@ -367,7 +367,7 @@ module ol_collar
       entry_in.addr = op_i.index & ADDR_MASK;
     end
     entry_in.background = op_i.background;
-    entry_in.polarity = op_i.polarity;
+    entry_in.polarity   = op_i.polarity;
   end
 
   // Queue control
@@ -449,8 +449,7 @@ module ol_collar
   assign dequeue = head_valid & test_slot;
   assign test_access = dequeue & head_flags_q.access;
   assign test_write = head_flags_q.write;
-  assign test_wdata = ol_test_data(head_q.background, head_q.polarity, head_q.addr, COL_W,
-                                   DATA_W);
+  assign test_wdata = ol_test_data(head_q.background, head_q.polarity, head_q.addr, COL_W, DATA_W);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -649,8 +648,8 @@ module ol_collar
   assign issue_with_beat = dequeue & (head_q.kind inside {OP_READ, OP_READ_RAW, OP_FENCE});
 
   // Cycles a request in service has been held with func_ready_o low
-  logic               func_waiting;
-  logic [ WAIT_W-1:0] func_wait_q;
+  logic              func_waiting;
+  logic [WAIT_W-1:0] func_wait_q;
   assign func_waiting = service & repair_loaded_q & func_req_i & ~func_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -682,10 +681,10 @@ module ol_collar
   `OL_ASSERT(a_window_claim, ctrl_q.claim |-> !window_open, clk_i, rst_ni)
   `OL_ASSERT(a_window_only_service, window_open |-> service, clk_i, rst_ni)
   `OL_ASSERT(a_test_redirected, test_access && service |-> head_hit, clk_i, rst_ni)
-  `OL_ASSERT(a_test_in_window, head_valid && !flush && !restoring && service && window_open &&
-             is_indexed(head_q.kind) && head_q.in_range |-> head_hit, clk_i, rst_ni)
-  `OL_ASSERT(a_macro_free_issue, issue && candidate_macro |-> !func_req_i || steal_q, clk_i,
-             rst_ni)
+  `OL_ASSERT(a_test_in_window,
+             head_valid && !flush && !restoring && service && window_open && is_indexed(head_q.kind
+             ) && head_q.in_range |-> head_hit, clk_i, rst_ni)
+  `OL_ASSERT(a_macro_free_issue, issue && candidate_macro |-> !func_req_i || steal_q, clk_i, rst_ni)
   `OL_ASSERT(a_steal_holds, steal_q && service |-> !func_ready_o, clk_i, rst_ni)
   `OL_ASSERT(a_func_wait, func_waiting |-> func_wait_q < WAIT_W'(WAIT_LIMIT), clk_i, rst_ni)
   `OL_ASSERT(a_shadow_in_service, func_shadow_xfer |-> service && window_open, clk_i, rst_ni)
@@ -703,8 +702,7 @@ module ol_collar
   `OL_ASSERT(a_queue_overflow, enqueue |-> count_q < QUEUE_FULL || dequeue, clk_i, rst_ni)
   `OL_ASSERT(a_queue_count, count_q <= QUEUE_FULL, clk_i, rst_ni)
   `OL_ASSERT(a_head_copy, head_q == queue_q[rd_ptr_q], clk_i, rst_ni)
-  `OL_ASSERT(a_head_flags, head_flags_q == decode_head(head_q.kind, head_q.in_range), clk_i,
-             rst_ni)
+  `OL_ASSERT(a_head_flags, head_flags_q == decode_head(head_q.kind, head_q.in_range), clk_i, rst_ni)
   `OL_ASSERT(a_credit_per_dequeue, !flush |=> count_q == $past(count_by_credit), clk_i, rst_ni)
   `OL_ASSERT(a_credit_from_queue, ret_o.credit |-> head_valid && !flush, clk_i, rst_ni)
   `OL_ASSERT(a_flush_silent, flush |-> !ret_o.credit && !ret_o.valid, clk_i, rst_ni)
@@ -736,7 +734,6 @@ module ol_collar
   `OL_COVER(c_fence_beside_func, dequeue && head_q.kind == OP_FENCE && func_xfer, clk_i, rst_ni)
   `OL_COVER(c_shadow_read, func_shadow_xfer && !func_we_i, clk_i, rst_ni)
   `OL_COVER(c_queue_full, count_q == QUEUE_FULL, clk_i, rst_ni)
-  `OL_COVER(c_index_dropped, dequeue && is_indexed(head_q.kind) && !head_q.in_range, clk_i,
-            rst_ni)
+  `OL_COVER(c_index_dropped, dequeue && is_indexed(head_q.kind) && !head_q.in_range, clk_i, rst_ni)
 
 endmodule

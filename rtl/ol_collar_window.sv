@@ -12,7 +12,7 @@ module ol_collar_window
 #(
     parameter int unsigned ADDR_W = 12,
     parameter int unsigned DATA_W = 32,
-    parameter int unsigned COL_W = 2
+    parameter int unsigned COL_W  = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -223,8 +223,7 @@ module ol_collar_window
       end
     end
     if (shadow_we) begin
-      shadow_d[func_entry] = (shadow_q[func_entry] & ~func_bmask_i) |
-          (func_wdata_i & func_bmask_i);
+      shadow_d[func_entry] = (shadow_q[func_entry] & ~func_bmask_i) | (func_wdata_i & func_bmask_i);
     end
   end
 
@@ -293,25 +292,27 @@ module ol_collar_window
   // Save and restore
   `OL_ASSERT(a_issue_ready, op_issue_i |-> op_ready_o, clk_i, rst_ni)
   `OL_ASSERT(a_save_free, issue_save |-> state_q[op_entry] == WS_SERVICE, clk_i, rst_ni)
-  `OL_ASSERT(a_restore_landed, issue_restore |-> state_q[op_entry] == WS_REDIRECTED, clk_i,
-             rst_ni)
+  `OL_ASSERT(a_restore_landed, issue_restore |-> state_q[op_entry] == WS_REDIRECTED, clk_i, rst_ni)
   `OL_ASSERT(a_one_saving, $onehot0(saving), clk_i, rst_ni)
-  `OL_ASSERT(a_shadow_redirected, shadow_we |-> state_q[func_entry] == WS_REDIRECTED, clk_i,
-             rst_ni)
+  `OL_ASSERT(a_shadow_redirected, shadow_we |-> state_q[func_entry] == WS_REDIRECTED, clk_i, rst_ni)
   `OL_ASSERT(a_shadow_no_landing, shadow_we |-> !saving[func_entry], clk_i, rst_ni)
 
   // Window commands
   `OL_ASSERT(a_open_closed, head_cmd && head_open_i && step_q == '0 |-> !open_o, clk_i, rst_ni)
-  `OL_ASSERT(a_open_aligned, head_cmd && head_open_i && !head_row_i |->
-             head_addr_i[BASE_LSB-1:0] == '0 && int'(head_addr_i) + WIN_WORDS <= WORDS, clk_i,
-             rst_ni)
-  `OL_ASSERT(a_row_open_aligned, head_cmd && head_open_i && head_row_i |->
-             (head_addr_i & ADDR_W'(ROW_LAST)) == '0, clk_i, rst_ni)
+  `OL_ASSERT(
+      a_open_aligned,
+      head_cmd && head_open_i && !head_row_i |-> head_addr_i[BASE_LSB-1:0] == '0 && int'(head_addr_i) + WIN_WORDS <= WORDS,
+      clk_i, rst_ni)
+  `OL_ASSERT(a_row_open_aligned,
+             head_cmd && head_open_i && head_row_i |-> (head_addr_i & ADDR_W'(ROW_LAST)) == '0,
+             clk_i, rst_ni)
   `OL_ASSERT(a_slide_open, head_cmd && head_slide_i |-> open_o, clk_i, rst_ni)
-  `OL_ASSERT(a_slide_in_range, head_cmd && head_slide_i && step_q == '0 |->
-             int'({base_q, BASE_LSB'(0)}) + WIN_WORDS + WIN_SLIDE <= WORDS, clk_i, rst_ni)
-  `OL_ASSERT(a_slide_restore_addr, issue_restore && !restoring && head_slide_i |->
-             op_addr == step_addr, clk_i, rst_ni)
+  `OL_ASSERT(
+      a_slide_in_range,
+      head_cmd && head_slide_i && step_q == '0 |-> int'({base_q, BASE_LSB'(0)}) + WIN_WORDS + WIN_SLIDE <= WORDS,
+      clk_i, rst_ni)
+  `OL_ASSERT(a_slide_restore_addr,
+             issue_restore && !restoring && head_slide_i |-> op_addr == step_addr, clk_i, rst_ni)
   `OL_ASSERT(a_close_open, head_cmd && head_close_i && step_q == '0 |-> open_o, clk_i, rst_ni)
 
   // Every live word lies in the eight addresses from the base.

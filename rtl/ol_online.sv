@@ -54,9 +54,9 @@ module ol_online
     input  test_op_t   op_i,
 
     // Comparators
-    input logic        [MAX_MEMS-1:0] fence_i,
-    input logic        [MAX_MEMS-1:0] resp_idle_i,
-    input cmp_t        [MAX_MEMS-1:0] cmp_i,
+    input logic [MAX_MEMS-1:0] fence_i,
+    input logic [MAX_MEMS-1:0] resp_idle_i,
+    input cmp_t [MAX_MEMS-1:0] cmp_i,
 
     // Repair controller
     output row_req_t                   row_req_o,
@@ -156,13 +156,13 @@ module ol_online
   walk_state_t walk_d, walk_q;
   soft_state_t soft_d, soft_q;
 
-  geom_t                 mem_geom;
-  logic [  MAX_MEMS-1:0] mem_mask;
-  logic                  mem_in_group;
-  logic                  mem_over_budget;
-  logic [MAX_ADDR_W-1:0] last_base;
-  logic                  last_window;
-  logic                  abort_now;
+  geom_t                  mem_geom;
+  logic  [  MAX_MEMS-1:0] mem_mask;
+  logic                   mem_in_group;
+  logic                   mem_over_budget;
+  logic  [MAX_ADDR_W-1:0] last_base;
+  logic                   last_window;
+  logic                   abort_now;
 
   assign mem_geom = ol_geom(GEOM, NUM_MEMS, walk_q.mem);
   assign mem_mask = MAX_MEMS'(1) << walk_q.mem;
@@ -175,18 +175,18 @@ module ol_online
   assign last_window = walk_q.base == last_base;
 
   // Rows of the window, and the software request's row
-  geom_t                 svc_geom;
-  logic [MAX_ADDR_W-1:0] fail_offset;
-  logic [    ROWS_W-1:0] fail_row_bit;
-  logic [    ROWS_W-1:0] next_row_bit;
-  logic [MAX_ROW_W-1:0] next_row;
-  logic [MAX_ADDR_W-1:0] svc_addr;
-  logic [MAX_ADDR_W-1:0] svc_offset;
-  logic                  svc_same_mem;
-  logic                  svc_in_window;
-  logic                  svc_leaving;
-  logic [  MAX_MEMS-1:0] svc_mask;
-  logic                  svc_state;
+  geom_t                  svc_geom;
+  logic  [MAX_ADDR_W-1:0] fail_offset;
+  logic  [    ROWS_W-1:0] fail_row_bit;
+  logic  [    ROWS_W-1:0] next_row_bit;
+  logic  [ MAX_ROW_W-1:0] next_row;
+  logic  [MAX_ADDR_W-1:0] svc_addr;
+  logic  [MAX_ADDR_W-1:0] svc_offset;
+  logic                   svc_same_mem;
+  logic                   svc_in_window;
+  logic                   svc_leaving;
+  logic  [  MAX_MEMS-1:0] svc_mask;
+  logic                   svc_state;
 
   assign svc_geom = ol_geom(GEOM, NUM_MEMS, svc_req_i.mem);
   assign fail_offset = (cmp_i[walk_q.mem].addr - walk_q.base) >> mem_geom.col_bits;
@@ -247,8 +247,8 @@ module ol_online
     row_svc_o = 1'b0;
     if (state_q == OL_REPAIR) begin
       row_req_o.valid = 1'b1;
-      row_req_o.mem = walk_q.mem;
-      row_req_o.row = next_row;
+      row_req_o.mem   = walk_q.mem;
+      row_req_o.row   = next_row;
     end else if (state_q inside {OL_SVC_ROW, SV_UPDATE}) begin
       row_req_o = svc_req_i;
       row_svc_o = 1'b1;
@@ -541,7 +541,7 @@ module ol_online
       end
 
       OL_END: begin
-        done_o = 1'b1;
+        done_o  = 1'b1;
         state_d = OL_IDLE;
       end
 
@@ -587,12 +587,12 @@ module ol_online
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= OL_IDLE;
-      walk_q <= '0;
-      soft_q <= '0;
+      walk_q  <= '0;
+      soft_q  <= '0;
     end else begin
       state_q <= state_d;
-      walk_q <= walk_d;
-      soft_q <= soft_d;
+      walk_q  <= walk_d;
+      soft_q  <= soft_d;
     end
   end
 
@@ -643,24 +643,29 @@ module ol_online
   logic inj_issue;
   logic indexed_op;
 
-  assign inj_issue = inj_valid_o && inj_ready_i;
+  assign inj_issue  = inj_valid_o && inj_ready_i;
   assign indexed_op = op_i.valid && (op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW});
 
   `OL_ASSERT(a_open_once, inj_issue && inj_op_o.kind == OP_WIN_OPEN |-> !walk_q.open, clk_i, rst_ni)
-  `OL_ASSERT(a_cmd_in_window, inj_issue && !svc_state &&
-             inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE, OP_FENCE} |-> walk_q.open, clk_i, rst_ni)
-  `OL_ASSERT(a_slide_after_fence, inj_issue && !svc_state &&
-             inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE} |->
-             walk_q.fence_seen && resp_idle_i[walk_q.mem], clk_i, rst_ni)
+  `OL_ASSERT(
+      a_cmd_in_window,
+      inj_issue && !svc_state && inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE, OP_FENCE} |-> walk_q.open,
+      clk_i, rst_ni)
+  `OL_ASSERT(
+      a_slide_after_fence,
+      inj_issue && !svc_state && inj_op_o.kind inside {OP_WIN_SLIDE, OP_WIN_CLOSE} |-> walk_q.fence_seen && resp_idle_i[walk_q.mem],
+      clk_i, rst_ni)
   `OL_ASSERT(a_inject_idle, inj_valid_o |-> !march_busy_i, clk_i, rst_ni)
   `OL_ASSERT(a_ops_one_mem, busy_o && op_i.valid |-> op_i.mask == mem_mask || op_i.mask == svc_mask,
              clk_i, rst_ni)
-  `OL_ASSERT(a_ops_in_window,
-             busy_o && indexed_op |-> op_i.index >= walk_q.base && op_i.index <= walk_q.base + WIN_SPAN,
-             clk_i, rst_ni)
-  `OL_ASSERT(a_start_range,
-             march_start_o |-> march_run_o.last_index <= (last_base | WIN_SPAN) &&
-             march_run_o.last_index == march_run_o.base_index + WIN_SPAN, clk_i, rst_ni)
+  `OL_ASSERT(
+      a_ops_in_window,
+      busy_o && indexed_op |-> op_i.index >= walk_q.base && op_i.index <= walk_q.base + WIN_SPAN,
+      clk_i, rst_ni)
+  `OL_ASSERT(
+      a_start_range,
+      march_start_o |-> march_run_o.last_index <= (last_base | WIN_SPAN) && march_run_o.last_index == march_run_o.base_index + WIN_SPAN,
+      clk_i, rst_ni)
   `OL_ASSERT(a_start_open, march_start_o |-> walk_q.open && !march_busy_i, clk_i, rst_ni)
   `OL_ASSERT(a_mem_used, busy_o |-> MEMS_USED[walk_q.mem], clk_i, rst_ni)
   `OL_ASSERT(a_window_in_service, walk_q.open |-> in_service_i[walk_q.mem], clk_i, rst_ni)
@@ -673,21 +678,27 @@ module ol_online
   `OL_COVER(c_cancel, state_q == OL_REOPEN && !(mem_in_group && !mem_over_budget), clk_i, rst_ni)
 
   // Soft repair and repair windows
-  `OL_ASSERT(a_repair_boundary, state_q == OL_REPAIR |-> walk_q.open && !march_busy_i &&
-             resp_idle_i[walk_q.mem], clk_i, rst_ni)
+  `OL_ASSERT(a_repair_boundary,
+             state_q == OL_REPAIR |-> walk_q.open && !march_busy_i && resp_idle_i[walk_q.mem],
+             clk_i, rst_ni)
   `OL_ASSERT(a_repair_rows, state_q == OL_REPAIR |-> soft_q.fail_rows != '0, clk_i, rst_ni)
-  `OL_ASSERT(a_rerun_after_update, march_start_o && soft_q.rerun |-> $past(row_done_i), clk_i, rst_ni)
-  `OL_ASSERT(a_close_after_update, inj_issue && inj_op_o.kind == OP_WIN_CLOSE && !svc_state |->
-             state_q != OL_REPAIR && !row_req_o.valid, clk_i, rst_ni)
+  `OL_ASSERT(a_rerun_after_update, march_start_o && soft_q.rerun |-> $past(row_done_i), clk_i,
+             rst_ni)
+  `OL_ASSERT(
+      a_close_after_update,
+      inj_issue && inj_op_o.kind == OP_WIN_CLOSE && !svc_state |-> state_q != OL_REPAIR && !row_req_o.valid,
+      clk_i, rst_ni)
   `OL_ASSERT(a_svc_update_redirected, state_q == SV_UPDATE |-> walk_q.fence_seen, clk_i, rst_ni)
-  `OL_ASSERT(a_svc_inside_open, state_q == OL_SVC_ROW |-> walk_q.open && svc_in_window, clk_i, rst_ni)
+  `OL_ASSERT(a_svc_inside_open, state_q == OL_SVC_ROW |-> walk_q.open && svc_in_window, clk_i,
+             rst_ni)
   `OL_ASSERT(a_row_req_reset, !mem_rst_ni |=> !row_req_o.valid, clk_i, rst_ni)
   `OL_ASSERT(a_svc_alone, svc_state && soft_q.svc_return == SVC_TO_IDLE |-> !march_busy_i, clk_i,
              rst_ni)
   `OL_COVER(c_soft_taken, row_done_i && state_q == OL_REPAIR && row_result_i == ROW_TAKEN, clk_i,
             rst_ni)
   `OL_COVER(c_soft_two_rows, state_q == OL_REPAIR && !$onehot(soft_q.fail_rows), clk_i, rst_ni)
-  `OL_COVER(c_rerun_fail, state_q == OL_BOUNDARY && soft_q.rerun && soft_q.fail_rows != '0, clk_i, rst_ni)
+  `OL_COVER(c_rerun_fail, state_q == OL_BOUNDARY && soft_q.rerun && soft_q.fail_rows != '0, clk_i,
+            rst_ni)
   `OL_COVER(c_svc_other, svc_state && soft_q.svc_return == SVC_TO_BOUNDARY, clk_i, rst_ni)
   `OL_COVER(c_svc_reopen, svc_state && soft_q.svc_return == SVC_TO_REOPEN, clk_i, rst_ni)
   `OL_COVER(c_svc_inside, state_q == OL_SVC_ROW && row_done_i, clk_i, rst_ni)

@@ -85,8 +85,7 @@ package ol_pkg;
 
   // Geometry of memory mem in a build of num_mems memories, zero for a memory the build lacks
   function automatic geom_t ol_geom(input geom_t [MAX_MEMS-1:0] geom_table,
-                                    input int unsigned num_mems,
-                                    input logic [MEM_IDX_W-1:0] mem);
+                                    input int unsigned num_mems, input logic [MEM_IDX_W-1:0] mem);
     return int'(mem) < num_mems ? geom_table[mem] : '0;
   endfunction
 
@@ -114,7 +113,7 @@ package ol_pkg;
     geom(10, 16, 1, 2, 0),  // memory 3
     geom(13, 64, 2, 1, 1),  // memory 2
     geom(8, 8, 1, 0, 0),  // memory 1
-    geom(12, 32, 2, 2, 2)   // memory 0
+    geom(12, 32, 2, 2, 2)  // memory 0
   };
 
   // Addressing and data backgrounds
@@ -139,7 +138,7 @@ package ol_pkg;
 
   typedef enum logic {
     UOP_WRITE = 1'b0,
-    UOP_READ = 1'b1
+    UOP_READ  = 1'b1
   } uop_kind_e;
 
   typedef struct packed {
@@ -239,7 +238,7 @@ package ol_pkg;
   typedef enum logic [1:0] {
     CM_SERVICE = 2'd0,
     CM_CLAIMED = 2'd1,
-    CM_DIRTY = 2'd2
+    CM_DIRTY   = 2'd2
   } collar_mode_e;
 
   typedef struct packed {
@@ -437,10 +436,9 @@ package ol_pkg;
   } bira_stat_t;
 
   // Physical address of a linear index
-  function automatic logic [MAX_ADDR_W-1:0] ol_map_addr(input logic [MAX_ADDR_W-1:0] index,
-                                                        input addr_mode_e mode,
-                                                        input int unsigned addr_bits,
-                                                        input int unsigned col_bits);
+  function automatic logic [MAX_ADDR_W-1:0] ol_map_addr(
+      input logic [MAX_ADDR_W-1:0] index, input addr_mode_e mode, input int unsigned addr_bits,
+      input int unsigned col_bits);
     logic [MAX_ADDR_W-1:0] addr;
     int unsigned row_bits;
     row_bits = addr_bits - col_bits;
@@ -460,9 +458,8 @@ package ol_pkg;
   endfunction
 
   // Background word for a physical address, before the polarity
-  function automatic logic [MAX_DATA_W-1:0] ol_background(input bg_e background,
-                                                          input logic [MAX_ADDR_W-1:0] addr,
-                                                          input int unsigned col_bits);
+  function automatic logic [MAX_DATA_W-1:0] ol_background(
+      input bg_e background, input logic [MAX_ADDR_W-1:0] addr, input int unsigned col_bits);
     logic [MAX_DATA_W-1:0] word;
     logic row0;
     logic col0;
@@ -480,11 +477,9 @@ package ol_pkg;
   endfunction
 
   // Data written or expected by a test op, masked to the word width
-  function automatic logic [MAX_DATA_W-1:0] ol_test_data(input bg_e background,
-                                                         input logic polarity,
-                                                         input logic [MAX_ADDR_W-1:0] addr,
-                                                         input int unsigned col_bits,
-                                                         input int unsigned data_width);
+  function automatic logic [MAX_DATA_W-1:0] ol_test_data(
+      input bg_e background, input logic polarity, input logic [MAX_ADDR_W-1:0] addr,
+      input int unsigned col_bits, input int unsigned data_width);
     logic [MAX_DATA_W-1:0] word;
     word = ol_background(background, addr, col_bits) ^ {MAX_DATA_W{polarity}};
     for (int unsigned bit_idx = 0; bit_idx < MAX_DATA_W; bit_idx++) begin

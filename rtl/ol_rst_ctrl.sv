@@ -65,8 +65,8 @@ module ol_rst_ctrl (
     end
   end
 
-  assign held_q[CTRL] = held_ctrl_q;
-  assign held_q[MEM]  = held_mem_q;
+  assign held_q[CTRL]  = held_ctrl_q;
+  assign held_q[MEM]   = held_mem_q;
   // Once isolated, the side follows its input again, so the release is not delayed.
   assign request[CTRL] = ~rst_ni | (held_q[CTRL] & ~iso_q[CTRL]);
   assign request[MEM]  = ~mem_rst_ni | (held_q[MEM] & ~iso_q[MEM]);
