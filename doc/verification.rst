@@ -992,7 +992,7 @@ the collar job over five minutes at a load average near 140.
      - prove (k-induction, depth 4)
      - pass
      - 5 s
-     - ``cmp_o.misr``
+     -
    * - Entries pop in push order, count, free and empty agree, and no fail is lost
        (``a_order``, ``a_count``, ``a_free``, ``a_empty``, ``a_retire``)
      - ``ol_diag``
@@ -1123,9 +1123,6 @@ The done check found that an abort arriving in the drain phase, in the cycle the
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
 sends such an abort when software aborts in the last cycles of a batch. The engine now takes an
 abort only in its fetch and run phases.
-
-``cmp_o.misr`` of ``ol_resp`` is written only under reset, and the slang front end reads such
-a field as undefined, so no property uses it.
 
 Each proof was shown to fail. We planted one fault at a time in a copy of the unit and ran its
 job. For the k-induction jobs we ran 24 cycles of bounded checking instead, with the ``l_*``

@@ -115,7 +115,7 @@ module ol_bira
       logic   [ MAX_ROW_W-1:0] fail_row;
 
       assign fail_mask = (cmp_i[mem].expected ^ cmp_i[mem].actual) & WORD_MASK;
-      assign capture   = cmp_i[mem].valid && !cmp_i[mem].misr && (fail_mask != '0);
+      assign capture   = cmp_i[mem].valid && (fail_mask != '0);
       assign multi_bit = two_or_more(fail_mask);
       assign fail_bit  = bit_index(fail_mask);
       assign fail_row  = MAX_ROW_W'((cmp_i[mem].addr & ADDR_MASK) >> COL_BITS);

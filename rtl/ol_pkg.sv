@@ -270,7 +270,6 @@ package ol_pkg;
   typedef struct packed {
     logic valid;
     logic fail;
-    logic misr;
     logic [MAX_ADDR_W-1:0] addr;
     logic [ELEM_W-1:0] element;
     logic [STEP_W-1:0] step;

@@ -210,8 +210,7 @@ module ol_resp
   `OL_ASSERT(a_fence_pairs, !pop || (ret_i.fence == (head.kind == OP_FENCE)), clk_i, rst_ni)
   `OL_ASSERT(a_data_pairs, !pop || ret_i.fence || (head.kind inside {OP_READ, OP_READ_RAW}), clk_i,
              rst_ni)
-  `OL_ASSERT(a_cmp_consistent,
-             !cmp_o.valid || (!cmp_o.misr && (cmp_o.fail == |(cmp_o.expected ^ cmp_o.actual))),
+  `OL_ASSERT(a_cmp_consistent, !cmp_o.valid || (cmp_o.fail == |(cmp_o.expected ^ cmp_o.actual)),
              clk_i, rst_ni)
   `OL_ASSERT(a_cmp_width, ((cmp_o.expected | cmp_o.actual) & ~WORD_MASK) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_cmp_addr_range, (cmp_o.addr & ~ADDR_MASK) == '0, clk_i, rst_ni)
