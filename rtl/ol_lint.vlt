@@ -8,6 +8,3 @@ lint_off -rule SYNCASYNCNET
 // The package functions take whole geometry and record fields, and some call
 // sites use only their low bits.
 lint_off -rule UNUSEDSIGNAL -file "*/ol_pkg.sv" -match "*function variable*"
-
-// Window constants are kept with the other limits for the in-field unit.
-lint_off -rule UNUSEDPARAM -file "*/ol_pkg.sv" -match "*WIN_*"
