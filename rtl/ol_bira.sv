@@ -29,7 +29,7 @@ module ol_bira
 
   localparam int unsigned TABLE_ENTRIES = 4;
   localparam int unsigned ROW_SLOTS = SPARE_ROWS + TABLE_ENTRIES;
-  localparam logic [MAX_MEMS-1:0] USED_MEMS = MAX_MEMS'((64'd1 << NUM_MEMS) - 64'd1);
+  localparam logic [MAX_MEMS-1:0] MEMS_USED = MAX_MEMS'((64'd1 << NUM_MEMS) - 64'd1);
 
   // Capture state of one memory
   typedef struct packed {
@@ -90,7 +90,7 @@ module ol_bira
   // A run start clears the slices of its memories
   logic [MAX_MEMS-1:0] clear;
 
-  assign clear = run_start_i ? (run_mask_i & USED_MEMS) : '0;
+  assign clear = run_start_i ? (run_mask_i & MEMS_USED) : '0;
 
   // Capture slices
   slice_t [MAX_MEMS-1:0] slice_state;
@@ -389,7 +389,7 @@ module ol_bira
     end else begin
       done_q <= 1'b0;
       if (run_start_i) begin
-        run_mask_q <= run_mask_i & USED_MEMS;
+        run_mask_q <= run_mask_i & MEMS_USED;
       end
 
       unique case (state_q)
@@ -525,7 +525,7 @@ module ol_bira
   `OL_ASSERT(a_start_not_searched, !run_start_i || ((run_mask_i & searched) == '0), clk_i, rst_ni)
   `OL_ASSERT(a_no_compare_searched, (compare_valid & searched) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_select_used, !busy_o || (int'(select_q) < NUM_MEMS), clk_i, rst_ni)
-  `OL_ASSERT(a_unused_quiet, (compare_valid & ~USED_MEMS) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_unused_quiet, (compare_valid & ~MEMS_USED) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_rows_ordered, !write_found || !assignment.row1_en || assignment.row0_en, clk_i,
              rst_ni)
   `OL_ASSERT(a_rows_distinct,

@@ -399,67 +399,67 @@ module ol_march
 
 `ifndef SYNTHESIS
   // Element order tracker, built from the program and the run alone
-  logic                    trk_march_q;
-  logic                    trk_first_q;
-  logic                    trk_ended_q;
-  logic                    trk_aborted_q;
-  logic   [    ELEM_W-1:0] trk_elem_q;
-  logic   [MAX_ADDR_W-1:0] trk_index_q;
-  logic   [    STEP_W-1:0] trk_step_q;
-  ucode_t                  trk_word;
-  uop_t                    trk_uop;
-  logic                    trk_down;
-  logic   [MAX_ADDR_W-1:0] trk_exp_index;
-  logic   [    STEP_W-1:0] trk_exp_step;
-  logic                    trk_elem_end;
-  logic                    trk_march_op;
+  logic                    track_march_q;
+  logic                    track_first_q;
+  logic                    track_ended_q;
+  logic                    track_aborted_q;
+  logic   [    ELEM_W-1:0] track_elem_q;
+  logic   [MAX_ADDR_W-1:0] track_index_q;
+  logic   [    STEP_W-1:0] track_step_q;
+  ucode_t                  track_word;
+  uop_t                    track_uop;
+  logic                    track_down;
+  logic   [MAX_ADDR_W-1:0] track_exp_index;
+  logic   [    STEP_W-1:0] track_exp_step;
+  logic                    track_elem_end;
+  logic                    track_march_op;
 
   always_comb begin
-    trk_word = read_word(run_q.alg, trk_elem_q, ram_q[0], ram_q[1]);
-    trk_down = runs_down(trk_word.order, run_q.either_down);
-    if (trk_first_q) begin
-      trk_exp_index = trk_down ? run_q.last_index : run_q.base_index;
-      trk_exp_step  = '0;
-    end else if (trk_step_q != trk_word.count_m1) begin
-      trk_exp_index = trk_index_q;
-      trk_exp_step  = trk_step_q + 1'b1;
+    track_word = read_word(run_q.alg, track_elem_q, ram_q[0], ram_q[1]);
+    track_down = runs_down(track_word.order, run_q.either_down);
+    if (track_first_q) begin
+      track_exp_index = track_down ? run_q.last_index : run_q.base_index;
+      track_exp_step  = '0;
+    end else if (track_step_q != track_word.count_m1) begin
+      track_exp_index = track_index_q;
+      track_exp_step  = track_step_q + 1'b1;
     end else begin
-      trk_exp_index = trk_down ? trk_index_q - 1'b1 : trk_index_q + 1'b1;
-      trk_exp_step  = '0;
+      track_exp_index = track_down ? track_index_q - 1'b1 : track_index_q + 1'b1;
+      track_exp_step  = '0;
     end
-    trk_uop = trk_word.ops[trk_exp_step];
-    trk_elem_end = (trk_exp_step == trk_word.count_m1) &&
-        (trk_exp_index == (trk_down ? run_q.base_index : run_q.last_index));
-    trk_march_op = op_o.valid && trk_march_q;
+    track_uop = track_word.ops[track_exp_step];
+    track_elem_end = (track_exp_step == track_word.count_m1) &&
+        (track_exp_index == (track_down ? run_q.base_index : run_q.last_index));
+    track_march_op = op_o.valid && track_march_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_march_q <= 1'b0;
-      trk_first_q <= 1'b1;
-      trk_ended_q <= 1'b0;
-      trk_aborted_q <= 1'b0;
-      trk_elem_q <= '0;
-      trk_index_q <= '0;
-      trk_step_q <= '0;
+      track_march_q <= 1'b0;
+      track_first_q <= 1'b1;
+      track_ended_q <= 1'b0;
+      track_aborted_q <= 1'b0;
+      track_elem_q <= '0;
+      track_index_q <= '0;
+      track_step_q <= '0;
     end else begin
-      trk_march_q <= march_issue;
+      track_march_q <= march_issue;
       if (start_accept) begin
-        trk_first_q <= 1'b1;
-        trk_ended_q <= 1'b0;
-        trk_aborted_q <= abort_i;
-        trk_elem_q <= '0;
+        track_first_q <= 1'b1;
+        track_ended_q <= 1'b0;
+        track_aborted_q <= abort_i;
+        track_elem_q <= '0;
       end else begin
         if (abort_accept) begin
-          trk_aborted_q <= 1'b1;
+          track_aborted_q <= 1'b1;
         end
-        if (trk_march_op) begin
-          trk_index_q <= trk_exp_index;
-          trk_step_q  <= trk_exp_step;
-          trk_first_q <= trk_elem_end;
-          if (trk_elem_end) begin
-            trk_elem_q  <= trk_elem_q + 1'b1;
-            trk_ended_q <= trk_word.last || (trk_elem_q == final_element(run_q.alg));
+        if (track_march_op) begin
+          track_index_q <= track_exp_index;
+          track_step_q  <= track_exp_step;
+          track_first_q <= track_elem_end;
+          if (track_elem_end) begin
+            track_elem_q  <= track_elem_q + 1'b1;
+            track_ended_q <= track_word.last || (track_elem_q == final_element(run_q.alg));
           end
         end
       end
@@ -467,21 +467,21 @@ module ol_march
   end
 
   // Element order: every index once, slots in order, in the element's own direction
-  `OL_ASSERT(a_order_elem, trk_march_op |-> !trk_ended_q && op_o.element == trk_elem_q, clk_i,
-             rst_ni)
-  `OL_ASSERT(a_order_index, trk_march_op |-> op_o.index == trk_exp_index, clk_i, rst_ni)
-  `OL_ASSERT(a_order_step, trk_march_op |-> op_o.step == trk_exp_step, clk_i, rst_ni)
+  `OL_ASSERT(a_order_elem, track_march_op |-> !track_ended_q && op_o.element == track_elem_q,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_order_index, track_march_op |-> op_o.index == track_exp_index, clk_i, rst_ni)
+  `OL_ASSERT(a_order_step, track_march_op |-> op_o.step == track_exp_step, clk_i, rst_ni)
   `OL_ASSERT(
       a_order_op,
-      trk_march_op |-> op_o.polarity == trk_uop.polarity && (op_o.kind == OP_WRITE) == (trk_uop.kind == UOP_WRITE),
+      track_march_op |-> op_o.polarity == track_uop.polarity && (op_o.kind == OP_WRITE) == (track_uop.kind == UOP_WRITE),
       clk_i, rst_ni)
   `OL_ASSERT(a_order_complete,
-             done_o && !trk_aborted_q |-> trk_first_q && (trk_ended_q || run_q.mask == '0), clk_i,
-             rst_ni)
+             done_o && !track_aborted_q |-> track_first_q && (track_ended_q || run_q.mask == '0),
+             clk_i, rst_ni)
 
   // Abort
   `OL_ASSERT(a_abort_stops, abort_i |=> !op_o.valid, clk_i, rst_ni)
-  `OL_ASSERT(a_abort_quiet, trk_aborted_q && busy_o |-> !op_o.valid, clk_i, rst_ni)
+  `OL_ASSERT(a_abort_quiet, track_aborted_q && busy_o |-> !op_o.valid, clk_i, rst_ni)
 `endif
 
   // Credits

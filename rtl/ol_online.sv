@@ -152,17 +152,20 @@ module ol_online
     logic svc_landed;
   } soft_state_t;
 
-  state_e state_d, state_q;
-  walk_state_t walk_d, walk_q;
-  soft_state_t soft_d, soft_q;
+  state_e                       state_d;
+  state_e                       state_q;
+  walk_state_t                  walk_d;
+  walk_state_t                  walk_q;
+  soft_state_t                  soft_d;
+  soft_state_t                  soft_q;
 
-  geom_t                  mem_geom;
-  logic  [  MAX_MEMS-1:0] mem_mask;
-  logic                   mem_in_group;
-  logic                   mem_over_budget;
-  logic  [MAX_ADDR_W-1:0] last_base;
-  logic                   last_window;
-  logic                   abort_now;
+  geom_t                        mem_geom;
+  logic        [  MAX_MEMS-1:0] mem_mask;
+  logic                         mem_in_group;
+  logic                         mem_over_budget;
+  logic        [MAX_ADDR_W-1:0] last_base;
+  logic                         last_window;
+  logic                         abort_now;
 
   assign mem_geom = ol_geom(GEOM, NUM_MEMS, walk_q.mem);
   assign mem_mask = MAX_MEMS'(1) << walk_q.mem;

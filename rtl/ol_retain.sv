@@ -42,8 +42,10 @@ module ol_retain
   // Pause state
   logic at_read;
   logic expired;
-  logic released_d, released_q;
-  logic [DELAY_W-1:0] remaining_d, remaining_q;
+  logic released_d;
+  logic released_q;
+  logic [DELAY_W-1:0] remaining_d;
+  logic [DELAY_W-1:0] remaining_q;
 
   assign at_read = busy_i && (alg_i == ALG_RETENTION) && read_element(element_i);
   assign expired = credits_home_i && (remaining_q == '0);
