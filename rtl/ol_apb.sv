@@ -409,8 +409,8 @@ module ol_apb
 
   assign cmd_o = cmd_q;
   assign abort_o = abort_q;
-  // A release leaves in the access cycle, so the scheduler's register is its only flop before the
-  // collar. One that completes just before rst_ni falls still reaches the collar.
+  // A release leaves in its access cycle, so the scheduler's release register is its sending flop
+  // and one that completes just before rst_ni falls still reaches the collar.
   assign release_o = (write_kind == REG_RELEASE) ? acc_q.wdata[MAX_MEMS-1:0] : '0;
   assign sw_repair_o = sw_repair_q;
 

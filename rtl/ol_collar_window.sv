@@ -181,8 +181,8 @@ module ol_collar_window
   end
 
   // Offer to the port
-  // The own restore and the head command are each offered from registers alone, and the flush
-  // only picks between them at the end, because it arrives late in the cycle.
+  // The own restore and the head command are each offered from registers alone, and the restore
+  // flag picks between them at the end.
   assign op_valid = restoring ? open_o : head_cmd;
   assign op_ready_o = restoring ? (state_q[next_live] == WS_REDIRECTED) : (head_cmd & cmd_ready);
   assign op_macro_o = restoring | ~head_cmd | cmd_macro;

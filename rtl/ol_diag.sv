@@ -2,9 +2,10 @@
 //
 // Each memory keeps the first failing compare of its run, and the lowest-numbered memory to
 // fail first is remembered across the batch. The fail flags that pick this memory are delayed
-// to the deepest stage path first, so that they arrive in the order the engine issued the ops. In logging runs every failing compare is also
-// pushed into a small FIFO that software drains through the register file. The engine reserves
-// a FIFO entry for every compared read it issues, so a push never meets a full FIFO.
+// to the deepest stage path first, so that they arrive in the order the engine issued the ops.
+// In logging runs every failing compare is also pushed into a small FIFO that software drains
+// through the register file. The engine reserves a FIFO entry for every compared read it issues,
+// so a push never meets a full FIFO.
 
 `include "ol_assert.svh"
 

@@ -204,7 +204,8 @@ module ol_march
     march_credit_ok = &(credit_avail | ~run_q.mask);
     fifo_ok = !(run_q.log && compared_read) || (fifo_free_i > reads_q);
     // A mask write stalls issue for its cycle, so the first op after the boundary already carries
-    // the new mask. Nothing issues during resync, while the stages and queues are cleared.
+    // the new mask. Nothing issues during resync, while the return stages and the collar queues
+    // are cleared.
     march_issue = (phase_q == PH_RUN) && !mask_empty && !stop_boundary && march_credit_ok &&
         fifo_ok && !abort_i && !resync_i && !mask_we_i;
 

@@ -1,8 +1,9 @@
 // Olivenite-MBIST top: one controller, one collar per SRAM macro.
 // The controller broadcasts one test op per cycle to the collars through 0 to 2 request stages
 // per memory, with the collar controls beside it, and takes read data and status back through as
-// many return stages. Every signal between the two sides leaves a flop and reaches a flop, and
-// the isolation of each side closes the receiving flops' inputs before its reset asserts.
+// many return stages. Every signal between the two sides reaches a flop, and all but the credit
+// and the test read data also leave one. The isolation of each side closes the receiving flops'
+// inputs before its reset asserts.
 
 module ol_mbist
   import ol_pkg::*;
@@ -596,8 +597,8 @@ module ol_mbist
       assign func_ready_o[mem] = collar_ready & ~mem_busy;
 
       // Isolation toward the controller, at the first flop of each path
-      // The status stages need no clear: their input reads zero for the whole isolation, which
-      // outlasts two stages, and the view clears its flags itself.
+      // The status stages need no clear, because their input reads zero for the whole isolation,
+      // which outlasts two stages, and the view clears its flags itself.
       assign ret_isolated = mem_iso ? '0 : ret_collar;
       assign stat_isolated = mem_iso ? '0 : stat_collar;
 

@@ -1,4 +1,4 @@
-// Register stage on the test bus and its return path
+// Register stages between the controller and a collar
 
 `include "ol_assert.svh"
 
