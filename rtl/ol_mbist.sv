@@ -5,6 +5,8 @@
 // and the test read data also leave one. The isolation of each side closes the receiving flops'
 // inputs before its reset asserts.
 
+`include "ol_assert.svh"
+
 module ol_mbist
   import ol_pkg::*;
 #(
@@ -754,5 +756,10 @@ module ol_mbist
 
   assign chain_link[0] = chain_ctrl.data;
   assign repair_event  = repair_exhausted | bira_unrepairable | soft_repair_event;
+
+  // Engine sharing between the scheduler and the walk
+  `OL_ASSERT(a_one_engine_start, !(sched_march_start && infield_march_start), clk_i, ctrl_rst_n)
+  `OL_ASSERT(a_batch_outside_walk, sched_march_start |-> !infield_busy, clk_i, ctrl_rst_n)
+  `OL_ASSERT(a_no_pause_in_walk, infield_busy |-> !march_pause, clk_i, ctrl_rst_n)
 
 endmodule
