@@ -119,8 +119,9 @@ Weaknesses
      - ``make pnr`` lays out memories 0 and 1 of the mixed geometry, 4,096 words of 32 bits with
        two stages each way in two SRAM macros and 256 words of 8 bits with no stage in one.
        Collars with one stage, the other geometries and the sixteen-memory build are timed only
-       by ``make synth``, whose estimate of the layout leaves the sixteen-memory build 0.01 ns of
-       slack on its worst path (into ``mem_din_o`` of memory 4, which has no request stage).
+       by ``make synth``, whose estimate of the layout leaves the sixteen-memory build 0.026 ns of
+       slack on its worst path (from ``func_addr_i[54]`` to ``mem_ren_o[4]``, because memory 4
+       has no request stage), measured on the RTL of commit ``8b70d47``.
    * - Register changes are seen to within two cycles
      - An APB transfer takes two cycles, so the collar interface tests read ``MEM_STATUS``,
        ``STATUS`` and ``REFUSED`` every second cycle. A change is placed exactly only where the

@@ -41,7 +41,7 @@ We lay out two memories rather than sixteen. Several geometries of the sixteen-m
 sixteen memories at two corners would take far longer than a release check should. The two
 memories cover both ends of the stage range with the same controller, register file and TAP as
 the full build. The controller keeps its per-memory state for sixteen memories whatever
-``NUM_MEMS`` is, which is why even this build has about 37,000 cells after synthesis. Collars
+``NUM_MEMS`` is, which is why even this build has about 38,000 cells after synthesis. Collars
 with one stage and the other geometries are timed only by ``make synth`` (see the known issues,
 section Weaknesses).
 
@@ -86,9 +86,9 @@ Flow
 to ``build/pnr``. The tools behind each step are listed in ``tools/README.rst``.
 
 To rerun the layout after a change to ``rtl/``, ``make pnr`` is enough, since every step starts
-from the sources. With ``JOBS=4`` on eight busy cores it took 13 minutes: 20 s for
-synthesis, 7.5 minutes for placement and routing, 4.5 minutes for the equivalence check and under
-a minute for the netlist tests. On a more heavily loaded machine, the same run took 19 minutes.
+from the sources. With ``JOBS=4`` on eight cores at a load average falling from 60 to 20, it took
+8 minutes: 40 s for synthesis, 6 minutes for placement and routing, a little over a minute for the
+equivalence check and 20 s for the netlist tests.
 
 Pass criteria
 -------------
@@ -143,7 +143,7 @@ static in use, and the path meets that timing with over 10 ns to spare.
 Results
 -------
 
-The figures below were printed by ``make pnr`` on the RTL of commit ``38824a2``.
+The figures below were printed by ``make pnr`` on the RTL of commit ``8b70d47``.
 
 .. list-table::
    :header-rows: 1
@@ -152,23 +152,23 @@ The figures below were printed by ``make pnr`` on the RTL of commit ``38824a2``.
      - Slow corner
      - Fast corner
    * - Worst setup slack
-     - +1.18 ns
-     - +4.56 ns
+     - +1.23 ns
+     - +4.20 ns
    * - Worst hold slack
-     - +0.47 ns
-     - +0.20 ns
+     - +0.46 ns
+     - +0.19 ns
    * - Worst setup slack from ``tck_i`` to ``clk_i``, access word
-     - +13.60 ns
-     - +14.79 ns
+     - +13.63 ns
+     - +14.80 ns
    * - Worst setup slack from ``clk_i`` to ``tck_i``, returned data
-     - +14.89 ns
-     - +15.33 ns
+     - +14.83 ns
+     - +15.31 ns
    * - Worst setup slack from ``clk_i`` to ``tck_i``, ``strap_i``
-     - +10.13 ns
+     - +10.12 ns
      - +10.62 ns
    * - Worst hold slack between the clocks
-     - +0.62 ns
-     - +0.25 ns
+     - +0.58 ns
+     - +0.24 ns
 
 .. list-table::
    :header-rows: 1
@@ -176,9 +176,9 @@ The figures below were printed by ``make pnr`` on the RTL of commit ``38824a2``.
    * - Figure
      - Value
    * - Standard cells, fill excluded
-     - 42,310
+     - 42,467
    * - Standard cell area
-     - 639,520 um²
+     - 650,586 um²
    * - SRAM macros
      - 3, 532,764 um²
    * - Die
@@ -191,8 +191,11 @@ The figures below were printed by ``make pnr`` on the RTL of commit ``38824a2``.
      - both passed
 
 The tightest setup path at the slow corner runs from the read data of memory 0's second macro
-through the collar to ``func_rdata_o[30]``, which must follow the macro output in the same
-cycle. At the same corner, memory 1 has +4.56 ns from ``func_req_i[1]`` to its macro's write
-enable, +4.71 ns from a register (``u_sched.u_collars.resync_cnt_q``) to its macro, and +4.39 ns
-from its read data to ``func_rdata_o[64]``. These three figures and the path names were read in
-a separate timing run of the same routed layout, and ``make pnr`` does not print them.
+through the collar to ``func_rdata_o[18]``, which must follow the macro output in the same
+cycle. The tightest hold path at the fast corner lies in the stage of memory 1's repair chain
+strobes (``u_chain_stage``). At the slow corner, memory 1 has +5.78 ns from ``func_req_i[1]`` to its
+macro's write enable, +5.23 ns from any input (``func_addr_i[15]``, to the same pin), +7.36 ns
+from a register (its collar's ``u_window.base_q[0]``) to its macro, and +4.16 ns from its read
+data to ``func_rdata_o[68]``. The two path names come from the flow's final report. The figures
+for memory 1 were read in a separate timing run of the same routed layout, which loaded it as
+the flow does, and ``make pnr`` does not print them.
