@@ -601,14 +601,14 @@ orders.
        spare-row update through the repair chain, boot load, rst_ni alone,
        mem_rst_ni alone, functional reads and writes
      - 1,132,439
-     - 207 s at a load average near 70 (54 s CPU)
+     - 110 s for the checker, 141 s for the whole ``make model-ol_window_msg``
    * - ``ol_collar_pipe.m``
      - Same engine, clocked. Collar queue, per-word state, one save read in
        flight with one-cycle latency, restore, steal rule with STEAL_LIMIT 2,
        FENCE beats and credits returned one cycle after issue, soft repair,
        rst_ni alone with the collar's own restore
-     - 153,800
-     - 21 s (31 s CPU)
+     - 258,052
+     - 34 s for the checker, 41 s for the whole ``make model-ol_collar_pipe``
 
 .. list-table::
    :header-rows: 1
