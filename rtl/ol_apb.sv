@@ -58,6 +58,7 @@ module ol_apb
     input  logic                                         fifo_empty_i,
     input  logic        [FIFO_CNT_W-1:0]                 fifo_count_i,
     output logic                                         fifo_pop_o,
+    output logic                                         fifo_clear_o,
     input  logic        [  MAX_MEMS-1:0][MAX_DATA_W-1:0] misr_i,
     input  logic        [  MAX_MEMS-1:0]                 misr_match_i,
     output logic        [  MAX_MEMS-1:0][MAX_DATA_W-1:0] misr_expected_o,
@@ -471,12 +472,33 @@ module ol_apb
     end
   end
 
-  assign irq_done_o = irq_q[0];
-  assign irq_fail_o = irq_q[1];
+  assign irq_done_o   = irq_q[0];
+  assign irq_fail_o   = irq_q[1];
   assign irq_repair_o = irq_q[2];
 
   // Fail FIFO pops with the read that returns its head
-  assign fifo_pop_o = exec && !acc_q.write && (acc_q.kind == REG_FIFO_POP) && !fifo_empty_i;
+  assign fifo_pop_o   = exec && !acc_q.write && (acc_q.kind == REG_FIFO_POP) && !fifo_empty_i;
+
+  // Logging start with no run active
+  // The FIFO is emptied in the CMD access itself, where no pop can meet it, and held empty until
+  // a production or in-field run starts, so that no late compare of a run cut by mem_rst_ni can
+  // refill it. Behind an active run the scheduler empties it at the run start instead.
+  logic runs_idle;
+  logic log_start;
+  logic log_hold_q;
+
+  assign runs_idle = run_type_i inside {RUN_NONE, RUN_BOOT};
+  assign log_start = (write_kind == REG_CMD) && (run_e'(cmd_run) == RUN_PROD) && acc_q.wdata[9];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_hold_q <= 1'b0;
+    end else begin
+      log_hold_q <= runs_idle && (log_hold_q || log_start);
+    end
+  end
+
+  assign fifo_clear_o = runs_idle && (log_start || log_hold_q);
 
   // Microcode RAM port follows the access register
   assign ucode_we_o = (write_kind == REG_UCODE);

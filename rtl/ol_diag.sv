@@ -186,10 +186,11 @@ module ol_diag
       .count_o(count)
   );
 
-  assign fifo_head_o  = fifo_empty ? '0 : fifo_head;
-  assign fifo_empty_o = fifo_empty;
-  assign fifo_count_o = count;
-  assign fifo_free_o  = FIFO_CNT_W'(FIFO_DEPTH) - count;
+  // A clear wins over a pop in its cycle, so the register file sees the FIFO empty already
+  assign fifo_empty_o = fifo_empty || fifo_clear;
+  assign fifo_head_o  = fifo_empty_o ? '0 : fifo_head;
+  assign fifo_count_o = fifo_clear ? '0 : count;
+  assign fifo_free_o  = FIFO_CNT_W'(FIFO_DEPTH) - fifo_count_o;
 
   // The engine keeps the only count of reads in flight, so a resync leaves nothing to clear here.
   logic unused_inputs;

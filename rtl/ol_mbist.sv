@@ -143,6 +143,7 @@ module ol_mbist
   logic [FIFO_CNT_W-1:0]               fifo_count;
   logic [FIFO_CNT_W-1:0]               fifo_free;
   logic                                fifo_pop;
+  logic                                cmd_fifo_clear;
   logic [MAX_MEMS-1:0][MAX_DATA_W-1:0] misr;
   logic [MAX_MEMS-1:0][MAX_DATA_W-1:0] misr_expected;
   logic [MAX_MEMS-1:0]                 misr_match;
@@ -203,6 +204,7 @@ module ol_mbist
     .fifo_empty_i       (fifo_empty),
     .fifo_count_i       (fifo_count),
     .fifo_pop_o         (fifo_pop),
+    .fifo_clear_o       (cmd_fifo_clear),
     .misr_i             (misr),
     .misr_match_i       (misr_match),
     .misr_expected_o    (misr_expected),
@@ -225,6 +227,7 @@ module ol_mbist
   apply_t                      sched_apply;
   logic                        sched_run_start;
   logic                        sched_run_begin;
+  logic                        sched_fifo_clear;
   logic [MAX_MEMS-1:0]         sched_run_mask;
   logic                        sched_march_start;
   march_run_t                  sched_march_run;
@@ -309,7 +312,7 @@ module ol_mbist
     .view_valid_o         (view_valid),
     .run_start_o          (sched_run_start),
     .run_begin_o          (sched_run_begin),
-    .fifo_clear_o         (fifo_clear),
+    .fifo_clear_o         (sched_fifo_clear),
     .run_mask_o           (sched_run_mask),
     .march_start_o        (sched_march_start),
     .march_run_o          (sched_march_run),
@@ -665,6 +668,8 @@ module ol_mbist
   end
 
   // Fail records and the fail FIFO
+  assign fifo_clear = sched_fifo_clear | cmd_fifo_clear;
+
   ol_diag #(
     .NUM_MEMS (NUM_MEMS),
     .GEOM     (GEOM)

@@ -120,14 +120,19 @@ module ol_diag_check
       !push || count_q != DEPTH);
   m_unused_quiet: assume property (@(posedge clk_i) disable iff (!rst_ni) !stray);
 
+  // A clear shows the FIFO empty in its own cycle, so a pop there reads nothing
+  logic [FIFO_CNT_W-1:0] seen_count;
+
+  assign seen_count = clear ? '0 : count_q;
+
   // Order and occupancy
-  a_count: assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count_o == count_q);
+  a_count: assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count_o == seen_count);
   a_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_free_o == DEPTH - count_q);
+      fifo_free_o == DEPTH - seen_count);
   a_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_empty_o == (count_q == '0) && (count_q != '0 || fifo_head_o == '0));
+      fifo_empty_o == (seen_count == '0) && (seen_count != '0 || fifo_head_o == '0));
   a_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(tracking_q && ahead_q == '0) || fifo_head_o == tracked_q);
+      !(tracking_q && ahead_q == '0 && !clear) || fifo_head_o == tracked_q);
   a_retire: assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_retire_o == (valid != '0));
 

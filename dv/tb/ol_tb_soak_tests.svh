@@ -812,8 +812,8 @@ task automatic soak_offline(int cut);
       soak_mem_rst();
       if (irq_done_rise < 0) wait_done(4000);
       soak_verdicts_after_cut(members, predicted, 1'b0, {what, ", mem_rst_ni"});
-      // What the cut run left in the FIFO is popped here, because a pop just after the next
-      // logging start can still return it (log_start_clears_fifo)
+      // What the cut run left in the FIFO is popped and checked here, before the next logging
+      // start empties it
       if (opts & CMD_LOG) begin
         bit valid;
         do pop_one(valid); while (valid);
