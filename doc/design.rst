@@ -338,10 +338,19 @@ op left the engine, so the first failing memory is chosen from fail flags that a
 ``4 - R - S`` cycles each. The fails of one op then arrive in one cycle, where the lowest index
 wins. Without the delay, memory 1 (no stages) failing on the same op as memory 0 (four stages)
 would be taken as first, four cycles ahead of memory 0. With ``log_en_i`` it pushes one fail FIFO entry per
-failing compare. The scheduler empties the FIFO with ``fifo_clear_i`` at the start of a
-production run with fail logging, so entries of earlier batches wait for software. The
-expectation queue and the fail FIFO are both ``ol_fifo``, a queue of flops that a clear empties
-(``resync_i`` and ``fifo_clear_i``).
+failing compare. The expectation queue and the fail FIFO are both ``ol_fifo``, a queue of flops
+that a clear empties (``resync_i`` and ``fifo_clear_i``).
+
+The fail FIFO is emptied only when a production run with fail logging starts, so entries of
+earlier batches wait for software. When no production or in-field run is active, the clear
+comes from ``ol_apb`` in the ``CMD`` access itself, where no pop can meet it, and stays asserted
+until a run starts. We do not wait for the scheduler here, because its ``ST_START`` comes three
+or more cycles after the access and a pop in between would still read the last run's oldest
+entry. Holding the clear also keeps out any compare that returns late from a run cut by
+``mem_rst_ni``. A start queued behind an active run is cleared by the scheduler in ``ST_START``
+instead. In a clear cycle ``ol_diag`` reports the FIFO empty with a zero count, so a pop that
+meets the clear reads zero. No compared read issues in such a cycle, so the full free count
+that the engine sees then changes no reservation.
 
 ``ol_retain`` drives the engine's ``pause_i`` during the retention pass. It raises the pause in
 the cycle the engine enters element 1 or 3 of that program, holds it until every credit is home

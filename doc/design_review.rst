@@ -307,7 +307,7 @@ every control, status bit and chain strobe between the controller and a collar p
 flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
 was before the change, and added the cases CI-1 to CI-6. CI-7 comes from a failing run of the
 test list on the changed RTL. The collar interface tests then found CI-8 and CI-9, two faults that
-were already in the RTL before the change. ``R`` and ``S`` are the request and return stages of the
+were already in the RTL before the change. The soak found CI-10. ``R`` and ``S`` are the request and return stages of the
 memory, and memory 0 of the default build has two of each.
 
 .. list-table::
@@ -420,3 +420,17 @@ memory, and memory 0 of the default build has two of each.
        no verdict. The request itself ends refused, as the specification gives for a collar reset.
        ``a_svc_alone_verdict`` checks it.
      - ``collar_if_row_repair_memrst``, which now reads the verdicts of every memory
+   * - CI-10
+     - A logging run of memory 0 leaves entries in the fail FIFO, because it ends without a final
+       drain, is aborted or is cut by ``mem_rst_ni``. The next logging start on the memory comes
+       with the block idle (cycle 284950 of ``log_start_clears_fifo``, one memory, seed 1), and a
+       ``FIFO_POP`` read right after it returns address 0xDB, element 5, step 0, mask 0x20000
+       from the run before. The scheduler cleared the FIFO only in ``ST_START``, three cycles
+       after the ``CMD`` access, and a pop in the same cycle as that clear still read the head.
+     - medium
+     - ``ol_apb`` empties the FIFO in the ``CMD`` access of a logging start when no production or
+       in-field run is active, and holds it empty until a run starts. A start queued behind a
+       run is still cleared in ``ST_START``, and ``ol_diag`` shows the FIFO empty in any clear
+       cycle, so a pop there reads zero. The interface specification (Response analysis and
+       diagnosis) now gives both cases.
+     - ``log_start_clears_fifo``, and the ``ol_diag`` proof

@@ -515,11 +515,19 @@ own element numbers (1 for its r0 element, 3 for its r1 element) with the retent
 selected algorithm.
 
 With fail logging on, every failing compare also enters the fail FIFO (16 entries): memory,
-physical address, element, step and fail mask. The FIFO is emptied when a production run with
-fail logging starts, and keeps its entries across the run's batches. Software pops it through ``FIFO_POP``. The engine
-issues a read only while the FIFO's free entries exceed the reads in flight, so no fail is ever
-lost. When the FIFO fills, the engine stops and resumes at exactly the operation it stopped at
-once software pops, also when the FIFO fills on the last address of an element.
+physical address, element, step and fail mask. The FIFO keeps its entries across the run's
+batches, and software pops it through ``FIFO_POP``. The engine issues a read only while the
+FIFO's free entries exceed the reads in flight, so no fail is ever lost. When the FIFO fills,
+the engine stops and resumes at exactly the operation it stopped at once software pops, also
+when the FIFO fills on the last address of an element.
+
+A production start with fail logging empties the FIFO. If no production or in-field run is
+active in the cycle of its ``CMD`` access, the FIFO is emptied in that cycle and stays empty
+until a production or in-field run starts, so no ``FIFO_POP`` read after the access returns an
+entry of an earlier run. A start that has to wait for an active production or in-field run
+leaves that run's entries to software until the new run starts, and the FIFO is emptied in the
+new run's first cycle. A ``FIFO_POP`` read in a cycle in which the FIFO is emptied returns zero
+and pops nothing, and a fail compared in that cycle is not logged.
 
 In MISR mode reads are not compared. Each returned word ``d`` updates a ``W``-bit signature
 ``S``, cleared at the run start: ``S' = ({S[W-2:0], 0} ^ (S[W-1] ? 0x1B : 0) ^ d)`` within ``W``

@@ -159,22 +159,16 @@ Weaknesses
        is refused", which can be read as a start next to any commit or only next to a commit that
        is itself refused, and no commit refusal is described. ``cmd_refusals`` checks the other
        refusals of ``CMD`` and that a refused write applies neither its commit nor its abort.
+   * - The FIFO clear of a logging start that waits for a run is not tested directly
+     - ``log_start_clears_fifo`` starts every logging run with the block idle, so the clear in
+       the ``CMD`` access is tested, but no directed test pops around the start of a logging run
+       that waited for an active production or in-field run, or in the cycle of that start.
+       Only the ``ol_diag`` proof covers a pop that meets a clear.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``log_start_clears_fifo`` (1 and 16, seed 1)
-     - A ``FIFO_POP`` read in the first cycles after the ``CMD`` write of a logging run returns
-       the oldest entry of the previous run when that run left entries in the FIFO (ended
-       without a final drain, aborted, or cut by ``mem_rst_ni``). The specification empties the
-       FIFO when a logging run starts, so the new run's log must not hold it. ``STATUS`` read
-       a few cycles later shows the run active and the FIFO empty. Found by the soak, which
-       now drains the FIFO after a cut by ``mem_rst_ni``.
+No run of the test list is marked ``known``.
 
 Mutants not yet caught
 ----------------------

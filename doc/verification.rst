@@ -1968,7 +1968,7 @@ fixed.
      - A logging run of a memory with 32 stuck-at cells leaves entries in the fail FIFO, by
        ending without a final drain, by an abort or by ``mem_rst_ni``. A logging run of the same
        memory without faults then pops at once after its start and must log nothing.
-     - fails, a known issue
+     - passing
    * - ``first_fail_tie_pairs``
      - 16
      - A RAM program ``{⇑(w0); ⇑(r1)}`` on memories 0 and 1, then 3 and 10, then 12 and 14, each
@@ -2503,8 +2503,8 @@ result, an exhausted soft repair, or a free-row request with no free entry).
 
 A cut run leaves every member with the model's verdict, aborted or none (none after
 ``rst_ni``), and the fail log popped before the cut must be the start of the model's log. After
-``mem_rst_ni`` the soak pops what the run left in the FIFO and checks it the same way, because
-a pop just after the next logging start could still return it (``log_start_clears_fifo``). A BIRA run cut short must leave each collar with its old
+``mem_rst_ni`` the soak pops what the run left in the FIFO and checks it the same way, before
+the next logging start empties it. A BIRA run cut short must leave each collar with its old
 repair or a covering one (its old one with MISR). An in-field run cut short must leave each
 member with its old register plus the first few of the model's soft repairs, in the model's
 order.
@@ -2561,7 +2561,8 @@ Before the run below the soak failed on these, each fixed or reduced to a direct
 
 - A ``FIFO_POP`` just after a logging start returned the oldest entry of the run before
   (one-memory seeds 4 and 14 of an earlier version, after a cut by ``mem_rst_ni``). This is a
-  design fault, reduced to ``log_start_clears_fifo`` and listed in the known issues.
+  design fault, reduced to ``log_start_clears_fifo`` and fixed (the design review record,
+  case CI-10).
 - The model's soft-repair walk kept the retention flag of the run before, so an in-field walk
   of the retention program expected no retention bit in ``FF_INFO``. The model now sets it as
   its plain walk does.
