@@ -1245,10 +1245,12 @@ module ol_collar_tb;
     for (int unsigned round = 0; round < 3; round++) begin
       written.delete();
       load_pct = round == 2 ? 100 : 50;
+      // The claim lands in ctrl_q, owned_q follows one cycle later when a functional read
+      // was accepted in the claim's cycle, and stat_q shows it a cycle after that.
       pulse(0);
-      repeat (2) @(negedge clk);
+      repeat (3) @(negedge clk);
       if (!sel.stat.owned) begin
-        fail("not owned two cycles after the claim");
+        fail("not owned three cycles after the claim");
       end
       for (int unsigned n = 0; n < 200; n++) begin
         int unsigned index;
