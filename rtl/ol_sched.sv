@@ -700,8 +700,7 @@ module ol_sched
   // Fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{pending_i.alg, pending_i.run, pending_i.window, cfg_i.infield_group,
-                           cfg_i.soft_repair, cfg_i.retention_delay, first_fail_i,
-                           collar_stat_i, march_credits_home_i};
+                           cfg_i.soft_repair, cfg_i.retention_delay, march_credits_home_i};
 
   // Assertions
   function automatic int unsigned weight_sum(input logic [MAX_MEMS-1:0] mask,
