@@ -35,7 +35,6 @@ module ol_apb
     output run_cmd_t                  cmd_o,
     output logic                      abort_o,
     output logic       [MAX_MEMS-1:0] release_o,
-    input  logic                      cmd_refused_i,
     input  logic                      run_active_i,
     input  run_e                      run_type_i,
     input  logic       [         2:0] run_pending_i,
@@ -623,9 +622,9 @@ module ol_apb
   assign prdata_o  = (apb_exec && !acc_q.write && !refused) ? read_word : '0;
   assign pslverr_o = apb_exec && refused;
 
-  // The scheduler's own refusal is not reported on the bus, and PPROT is ignored.
+  // PPROT is ignored
   logic unused_inputs;
-  assign unused_inputs = ^{cmd_refused_i, pprot_i};
+  assign unused_inputs = ^{pprot_i};
 
   // APB protocol as seen from the slave
   `OL_ASSERT(a_setup_then_access, apb_setup |=> apb_access, clk_i, rst_ni)

@@ -126,7 +126,6 @@ module ol_mbist
   run_cmd_t                                     run_cmd;
   logic                                         run_abort;
   logic        [  MAX_MEMS-1:0]                 mem_release;
-  logic                                         cmd_refused;
   logic                                         run_active;
   run_e                                         run_type;
   logic        [           2:0]                 run_pending;
@@ -187,7 +186,6 @@ module ol_mbist
       .cmd_o             (run_cmd),
       .abort_o           (run_abort),
       .release_o         (mem_release),
-      .cmd_refused_i     (cmd_refused),
       .run_active_i      (run_active),
       .run_type_i        (run_type),
       .run_pending_i     (run_pending),
@@ -296,7 +294,6 @@ module ol_mbist
       .cmd_i               (run_cmd),
       .abort_i             (run_abort),
       .release_i           (mem_release),
-      .cmd_refused_o       (cmd_refused),
       .run_active_o        (run_active),
       .run_type_o          (run_type),
       .run_pending_o       (run_pending),

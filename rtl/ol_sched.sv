@@ -27,7 +27,6 @@ module ol_sched
     input  run_cmd_t                  cmd_i,
     input  logic                      abort_i,
     input  logic       [MAX_MEMS-1:0] release_i,
-    output logic                      cmd_refused_o,
     output logic                      run_active_o,
     output run_e                      run_type_o,
     output logic       [         2:0] run_pending_o,
@@ -199,8 +198,7 @@ module ol_sched
       .pend_infield_o(pend_infield),
       .pend_group_o  (pend_group),
       .pend_opt_o    (pend_opt),
-      .infield_log_o (infield_log_o),
-      .cmd_refused_o (cmd_refused_o)
+      .infield_log_o (infield_log_o)
   );
 
   // Collar status, resynchronization and collar controls

@@ -1,6 +1,6 @@
-// Run requests of the scheduler: one pending request per run type, taken from CMD writes, with
-// the refusal of a second start of a pending type and the abort of requests that have not
-// started.
+// Run requests of the scheduler: one pending request per run type, taken from CMD writes, and
+// the abort of requests that have not started. The register file refuses a second start of a
+// pending type, and one that reaches us anyway is dropped.
 
 `include "ol_assert.svh"
 
@@ -19,8 +19,7 @@ module ol_sched_requests
     output logic               pend_infield_o,
     output logic [GROUP_W-1:0] pend_group_o,
     output run_opt_t           pend_opt_o,
-    output logic               infield_log_o,
-    output logic               cmd_refused_o
+    output logic               infield_log_o
 );
 
   logic pend_prod_d, pend_prod_q;
@@ -28,7 +27,6 @@ module ol_sched_requests
   logic [GROUP_W-1:0] pend_group_d, pend_group_q;
   run_opt_t pend_opt_d, pend_opt_q;
   logic infield_log_d, infield_log_q;
-  logic cmd_refused_d, cmd_refused_q;
 
   always_comb begin
     pend_prod_d = pend_prod_q;
@@ -36,7 +34,6 @@ module ol_sched_requests
     pend_group_d = pend_group_q;
     pend_opt_d = pend_opt_q;
     infield_log_d = infield_log_q;
-    cmd_refused_d = 1'b0;
 
     // Abort before start, as in a command write
     if (abort_i && idle_i) begin
@@ -52,12 +49,10 @@ module ol_sched_requests
       end else if (cmd_i.run == RUN_INFIELD && !pend_infield_d) begin
         pend_infield_d = 1'b1;
         infield_log_d  = cmd_i.opt.log;
-      end else begin
-        cmd_refused_d = 1'b1;
       end
     end
 
-    // A start in the cycle its type is taken was refused above, since the request still waited
+    // A start in the cycle its type is taken was dropped above, since the request still waited
     if (take_prod_i) begin
       pend_prod_d = 1'b0;
     end
@@ -73,14 +68,12 @@ module ol_sched_requests
       pend_group_q <= '0;
       pend_opt_q <= '0;
       infield_log_q <= 1'b0;
-      cmd_refused_q <= 1'b0;
     end else begin
       pend_prod_q <= pend_prod_d;
       pend_infield_q <= pend_infield_d;
       pend_group_q <= pend_group_d;
       pend_opt_q <= pend_opt_d;
       infield_log_q <= infield_log_d;
-      cmd_refused_q <= cmd_refused_d;
     end
   end
 
@@ -89,10 +82,8 @@ module ol_sched_requests
   assign pend_group_o = pend_group_q;
   assign pend_opt_o = pend_opt_q;
   assign infield_log_o = infield_log_q;
-  assign cmd_refused_o = cmd_refused_q;
 
   `OL_ASSERT(a_take_pending, take_prod_i |-> pend_prod_q, clk_i, rst_ni)
   `OL_ASSERT(a_take_infield_pending, take_infield_i |-> pend_infield_q, clk_i, rst_ni)
-  `OL_ASSERT(a_refused_on_start, cmd_refused_o |-> $past(cmd_i.start), clk_i, rst_ni)
 
 endmodule
