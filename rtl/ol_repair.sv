@@ -181,7 +181,6 @@ module ol_repair
   logic [MAX_MEMS-1:0] fuse_error_d, fuse_error_q;
   logic sw_pend_d, sw_pend_q;
   sw_repair_t sw_req_d, sw_req_q;
-  logic sw_any_d, sw_any_q;
   rep_status_e sw_result_d, sw_result_q;
   repair_t sw_bits_d, sw_bits_q;
   repair_t sw_field_d, sw_field_q;
@@ -284,10 +283,9 @@ module ol_repair
   entry_t               row_free;
   row_result_e          row_choice;
   entry_t               row_entry_new;
+  logic                 unused_row_image;
 
   assign row_image = image_q[row_req_i.mem];
-
-  logic unused_row_image;
   assign unused_row_image = ^{row_image.io_en, row_image.io_idx};
   assign row_bits_mask = row_mask(row_req_i.mem);
   assign row_named = (row_image.row0_en && (row_image.row0 & row_bits_mask) == row_req_i.row) ||
@@ -360,7 +358,6 @@ module ol_repair
     fuse_error_d = fuse_error_q;
     sw_pend_d = sw_pend_q;
     sw_req_d = sw_req_q;
-    sw_any_d = sw_any_q;
     sw_result_d = sw_result_q;
     sw_bits_d = sw_bits_q;
     sw_field_d = sw_field_q;
@@ -469,7 +466,6 @@ module ol_repair
             target_d = '0;
             target_d[sw_req_q.mem] = 1'b1;
             soft_mem_d = sw_req_q.mem;
-            sw_any_d = sw_req_q.target == REP_ROW_ANY;
             sw_bits_d = sw_entry.bits;
             sw_field_d = sw_entry.field;
             state_d = ST_CAPTURE;
@@ -572,7 +568,6 @@ module ol_repair
       fuse_error_q <= '0;
       sw_pend_q <= 1'b0;
       sw_req_q <= '0;
-      sw_any_q <= 1'b0;
       sw_result_q <= REP_ST_IDLE;
       sw_bits_q <= '0;
       sw_field_q <= '0;
@@ -599,7 +594,6 @@ module ol_repair
       fuse_error_q <= fuse_error_d;
       sw_pend_q <= sw_pend_d;
       sw_req_q <= sw_req_d;
-      sw_any_q <= sw_any_d;
       sw_result_q <= sw_result_d;
       sw_bits_q <= sw_bits_d;
       sw_field_q <= sw_field_d;
@@ -761,7 +755,17 @@ module ol_repair
   `OL_ASSERT(a_hold_until_valid, sw_hold_q.valid |-> $past(!view_valid_i), clk_i, rst_ni)
 
   // A free row is chosen from the image, so the image must match what the chain brings back.
+  logic sw_any_q;
   logic image_compared;
+
+  // Free-row software request of the operation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_any_q <= 1'b0;
+    end else if (state_q == ST_IDLE && state_d == ST_CAPTURE && op_d == OP_SOFT) begin
+      sw_any_q <= sw_req_q.target == REP_ROW_ANY;
+    end
+  end
 
   assign image_compared = step.shift && !pad && !cancel_q && step.slot == soft_mem_q &&
       ((op_q == OP_SOFT && sw_any_q && sw_ready) || (op_q == OP_ROW && loaded_i[soft_mem_q]));
