@@ -330,13 +330,15 @@ module ol_repair
   end
 
   // A memory in service takes only a new row repair in a free entry, through a repair window.
-  logic sw_in_service;
-  logic sw_row_range;
+  logic                 sw_in_service;
+  logic [MAX_ROW_W-1:0] sw_in_row_mask;
+  logic                 sw_row_range;
 
   // A row beyond the memory's rows would remap the row its low bits name
+  assign sw_in_row_mask = row_mask(sw_in.mem);
   assign sw_row_range = sw_in.target == REP_IO ||
       (!sw_in.enable && sw_in.target != REP_ROW_ANY) ||
-      (sw_in.value & ~row_mask(sw_in.mem)) == '0;
+      (sw_in.value & ~sw_in_row_mask) == '0;
 
   assign sw_in_service = !mem_offline_i[sw_in.mem] && sw_in.target == REP_ROW_ANY &&
       loaded_i[sw_in.mem] && MEMS_USED[sw_in.mem] && !over_budget_i[sw_in.mem];
