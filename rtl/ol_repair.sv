@@ -167,32 +167,57 @@ module ol_repair
   endfunction
 
   // Registers
-  state_e state_d, state_q;
-  op_e op_d, op_q;
-  logic [MAX_MEMS-1:0] target_d, target_q;
-  logic [MAX_MEMS-1:0] fuse_left_d, fuse_left_q;
-  logic [MEM_IDX_W-1:0] fuse_mem_d, fuse_mem_q;
-  logic fuse_word_d, fuse_word_q;
-  logic [FUSE_DATA_W-1:0] word0_d, word0_q;
-  logic [MEM_IDX_W-1:0] slot_d, slot_q;
-  logic [BIT_W-1:0] bit_d, bit_q;
-  logic cancel_d, cancel_q;
-  logic image_valid_d, image_valid_q;
-  logic [MAX_MEMS-1:0] fuse_error_d, fuse_error_q;
-  logic sw_pend_d, sw_pend_q;
-  sw_repair_t sw_req_d, sw_req_q;
-  rep_status_e sw_result_d, sw_result_q;
-  repair_t sw_bits_d, sw_bits_q;
-  repair_t sw_field_d, sw_field_q;
-  logic repair_event_d, repair_event_q;
-  logic [MEM_IDX_W-1:0] soft_mem_d, soft_mem_q;
-  row_result_e row_result_d, row_result_q;
-  logic row_svc_d, row_svc_q;
-  logic sw_svc_d, sw_svc_q;
-  logic svc_taken_d, svc_taken_q;
-  logic svc_event_d, svc_event_q;
-  repair_t [MAX_MEMS-1:0] image_q;
-  sw_repair_t sw_hold_d, sw_hold_q;
+  state_e                        state_d;
+  state_e                        state_q;
+  op_e                           op_d;
+  op_e                           op_q;
+  logic        [   MAX_MEMS-1:0] target_d;
+  logic        [   MAX_MEMS-1:0] target_q;
+  logic        [   MAX_MEMS-1:0] fuse_left_d;
+  logic        [   MAX_MEMS-1:0] fuse_left_q;
+  logic        [  MEM_IDX_W-1:0] fuse_mem_d;
+  logic        [  MEM_IDX_W-1:0] fuse_mem_q;
+  logic                          fuse_word_d;
+  logic                          fuse_word_q;
+  logic        [FUSE_DATA_W-1:0] word0_d;
+  logic        [FUSE_DATA_W-1:0] word0_q;
+  logic        [  MEM_IDX_W-1:0] slot_d;
+  logic        [  MEM_IDX_W-1:0] slot_q;
+  logic        [      BIT_W-1:0] bit_d;
+  logic        [      BIT_W-1:0] bit_q;
+  logic                          cancel_d;
+  logic                          cancel_q;
+  logic                          image_valid_d;
+  logic                          image_valid_q;
+  logic        [   MAX_MEMS-1:0] fuse_error_d;
+  logic        [   MAX_MEMS-1:0] fuse_error_q;
+  logic                          sw_pend_d;
+  logic                          sw_pend_q;
+  sw_repair_t                    sw_req_d;
+  sw_repair_t                    sw_req_q;
+  rep_status_e                   sw_result_d;
+  rep_status_e                   sw_result_q;
+  repair_t                       sw_bits_d;
+  repair_t                       sw_bits_q;
+  repair_t                       sw_field_d;
+  repair_t                       sw_field_q;
+  logic                          repair_event_d;
+  logic                          repair_event_q;
+  logic        [  MEM_IDX_W-1:0] soft_mem_d;
+  logic        [  MEM_IDX_W-1:0] soft_mem_q;
+  row_result_e                   row_result_d;
+  row_result_e                   row_result_q;
+  logic                          row_svc_d;
+  logic                          row_svc_q;
+  logic                          sw_svc_d;
+  logic                          sw_svc_q;
+  logic                          svc_taken_d;
+  logic                          svc_taken_q;
+  logic                          svc_event_d;
+  logic                          svc_event_q;
+  repair_t     [   MAX_MEMS-1:0] image_q;
+  sw_repair_t                    sw_hold_d;
+  sw_repair_t                    sw_hold_q;
 
   // Sequencer steps in collar time
   typedef struct packed {
@@ -211,16 +236,16 @@ module ol_repair
 
   // Chain bit of the current shift
   // Segments are read through a power-of-two span, so no bit index can fall outside them.
-  logic    [    SPAN-1:0] field_span;
-  logic    [    SPAN-1:0] bits_span;
-  logic    [    SPAN-1:0] image_span;
-  logic    [    SPAN-1:0] result_span;
-  logic                   slot_target;
-  logic                   slot_field;
-  logic                   new_bit;
-  logic                   chain_bit;
-  logic                   image_hold;
-  repair_t                sw_image;
+  logic    [SPAN-1:0] field_span;
+  logic    [SPAN-1:0] bits_span;
+  logic    [SPAN-1:0] image_span;
+  logic    [SPAN-1:0] result_span;
+  logic               slot_target;
+  logic               slot_field;
+  logic               new_bit;
+  logic               chain_bit;
+  logic               image_hold;
+  repair_t            sw_image;
 
   assign field_span  = SPAN'(sw_field_q);
   assign bits_span   = SPAN'(sw_bits_q);
@@ -253,7 +278,7 @@ module ol_repair
   // its repair loaded already equals what the chain brings back, and the image of any other
   // collar is rewritten by its boot load before it is used.
   assign image_hold = pad || op_q inside {OP_SOFT, OP_ROW} || (op_q == OP_BIRA && slot_target);
-  assign sw_image = (image_q[soft_mem_q] & ~sw_field_q) | (sw_bits_q & sw_field_q);
+  assign sw_image   = (image_q[soft_mem_q] & ~sw_field_q) | (sw_bits_q & sw_field_q);
 
   // New entry of a software request
   entry_t sw_entry;
@@ -262,9 +287,9 @@ module ol_repair
     sw_entry = '0;
     unique case (sw_req_q.target)
       REP_IO: begin
-        sw_entry.bits.io_en = sw_req_q.enable;
-        sw_entry.bits.io_idx = sw_req_q.value[IO_IDX_W-1:0];
-        sw_entry.field.io_en = 1'b1;
+        sw_entry.bits.io_en   = sw_req_q.enable;
+        sw_entry.bits.io_idx  = sw_req_q.value[IO_IDX_W-1:0];
+        sw_entry.field.io_en  = 1'b1;
         sw_entry.field.io_idx = '1;
       end
       REP_ROW_ANY: begin
@@ -277,13 +302,13 @@ module ol_repair
 
   // Row repair of a memory in service: a row that an enabled entry already names is in a spare
   // row, and otherwise the lowest free entry takes it.
-  repair_t              row_image;
-  logic [MAX_ROW_W-1:0] row_bits_mask;
-  logic                 row_named;
-  entry_t               row_free;
-  row_result_e          row_choice;
-  entry_t               row_entry_new;
-  logic                 unused_row_image;
+  repair_t                     row_image;
+  logic        [MAX_ROW_W-1:0] row_bits_mask;
+  logic                        row_named;
+  entry_t                      row_free;
+  row_result_e                 row_choice;
+  entry_t                      row_entry_new;
+  logic                        unused_row_image;
 
   assign row_image = image_q[row_req_i.mem];
   assign unused_row_image = ^{row_image.io_en, row_image.io_idx};
@@ -400,7 +425,7 @@ module ol_repair
         repair_event_d = svc_event_q;
       end else if (!loaded_i[sw_req_q.mem] || mem_offline_i[sw_req_q.mem] ||
                    (over_budget_i[sw_req_q.mem] && !svc_active_i)) begin
-        sw_pend_d = 1'b0;
+        sw_pend_d   = 1'b0;
         sw_result_d = REP_ST_REFUSED;
       end
     end
@@ -622,7 +647,7 @@ module ol_repair
     if (!rst_ni) begin
       capture_q <= 1'b0;
       shift_q <= 1'b0;
-      update_q  <= '0;
+      update_q <= '0;
       step_q <= '0;
       chain_out_q <= 1'b0;
     end else begin
@@ -676,6 +701,7 @@ module ol_repair
   assign chain_o.data = chain_out_q;
   assign chain_update_o = update_q;
   assign fuse_error_o = fuse_error_q;
+
   // A collar without its repair loaded holds none, whatever the image kept from before its reset
   always_comb begin
     for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
@@ -734,21 +760,24 @@ module ol_repair
              clk_i, rst_ni)
   `OL_ASSERT(a_rotation, state_q == ST_UPDATE |-> op_open_q && shift_count_q == COUNT_W'(ROTATION),
              clk_i, rst_ni)
-  `OL_ASSERT(a_update_after_rotation,
-             chain_update_o != '0 |-> $past(state_q) == ST_UPDATE && state_q == ST_SETTLE, clk_i,
-             rst_ni)
-  `OL_ASSERT(a_strobe_follows_state, !$past(mem_iso_i) |-> chain_o.shift == ($past(state_q) ==
-             ST_SHIFT) && chain_o.capture == ($past(state_q) == ST_CAPTURE), clk_i, rst_ni)
+  `OL_ASSERT(a_update_after_rotation, chain_update_o != '0 |-> $past(state_q)
+                                      == ST_UPDATE && state_q == ST_SETTLE, clk_i, rst_ni)
+  `OL_ASSERT(a_strobe_follows_state, !$past(mem_iso_i) |-> chain_o.shift == ($past(state_q)
+                                     == ST_SHIFT) && chain_o.capture == ($past(state_q)
+                                     == ST_CAPTURE), clk_i, rst_ni)
   `OL_ASSERT(a_data_side_in_op, step.shift || step.update |-> op_open_q, clk_i, rst_ni)
   `OL_ASSERT(a_settle_covers_delay, state_q == ST_FINISH |-> !steps_busy, clk_i, rst_ni)
   `OL_ASSERT(a_update_targets, (chain_update_o & ~MEMS_USED) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_soft_update_one, op_q inside {OP_SOFT, OP_ROW} |-> $onehot0(chain_update_o), clk_i,
              rst_ni)
-  `OL_ASSERT(a_row_update_target, op_q == OP_ROW && chain_update_o != '0 |->
-             chain_update_o == MAX_MEMS'(1) << soft_mem_q && ($past(loaded_i) & chain_update_o) != '0,
-             clk_i, rst_ni)
-  `OL_ASSERT(a_row_held, row_req_i.valid && !row_done_o && loaded_i[row_req_i.mem] |=>
-             row_req_i.valid && $stable(row_req_i), clk_i, rst_ni)
+  `OL_ASSERT(
+      a_row_update_target,
+      op_q == OP_ROW && chain_update_o != '0 |-> chain_update_o == MAX_MEMS'(1) << soft_mem_q && ($past
+      (loaded_i) & chain_update_o) != '0, clk_i, rst_ni)
+  `OL_ASSERT(
+      a_row_held,
+      row_req_i.valid && !row_done_o && loaded_i[row_req_i.mem] |=> row_req_i.valid && $stable
+      (row_req_i), clk_i, rst_ni)
   `OL_ASSERT(a_row_loaded, row_req_i.valid |-> image_valid_q, clk_i, rst_ni)
   `OL_ASSERT(a_boot_after_row, $rose(boot_busy_o) |-> $past(state_q) == ST_IDLE, clk_i, rst_ni)
   `OL_ASSERT(a_boot_done_pulse, boot_done_o |=> !boot_done_o, clk_i, rst_ni)

@@ -86,14 +86,14 @@ module ol_sched
     output bira_stat_t [MAX_MEMS-1:0] bira_status_o,
 
     // In-field walk
-    output logic                      infield_start_o,
-    output logic                      infield_log_o,
-    output logic                      infield_abort_o,
-    input  logic                      infield_done_i,
-    input  logic                      infield_fail_i,
-    input  logic       [MAX_MEMS-1:0] infield_mem_i,
-    input  logic       [MAX_MEMS-1:0] infield_verdict_we_i,
-    input  verdict_e                  infield_verdict_i,
+    output logic                    infield_start_o,
+    output logic                    infield_log_o,
+    output logic                    infield_abort_o,
+    input  logic                    infield_done_i,
+    input  logic                    infield_fail_i,
+    input  logic     [MAX_MEMS-1:0] infield_mem_i,
+    input  logic     [MAX_MEMS-1:0] infield_verdict_we_i,
+    input  verdict_e                infield_verdict_i,
 
     // Events
     output logic done_event_o,
@@ -174,17 +174,20 @@ module ol_sched
     logic infield_start;
   } pulses_t;
 
-  state_e state_d, state_q;
-  run_state_t run_d, run_q;
-  pulses_t pulse_d, pulse_q;
+  state_e                   state_d;
+  state_e                   state_q;
+  run_state_t               run_d;
+  run_state_t               run_q;
+  pulses_t                  pulse_d;
+  pulses_t                  pulse_q;
 
   // Run requests
-  logic               pend_prod;
-  logic               pend_infield;
-  logic [GROUP_W-1:0] pend_group;
-  run_opt_t           pend_opt;
-  logic               take_prod;
-  logic               take_infield;
+  logic                     pend_prod;
+  logic                     pend_infield;
+  logic       [GROUP_W-1:0] pend_group;
+  run_opt_t                 pend_opt;
+  logic                     take_prod;
+  logic                     take_infield;
 
   ol_sched_requests u_requests (
       .clk_i         (clk_i),
@@ -421,7 +424,7 @@ module ol_sched
           state_d = ST_IDLE;
         end else if (!svc_pending_i) begin
           verdict_skip = run_q.todo & in_group & over_budget & fit_reached;
-          run_d.todo = run_q.todo & ~verdict_skip;
+          run_d.todo   = run_q.todo & ~verdict_skip;
           if (fit == '0) begin
             state_d = ST_IDLE;
           end else begin
@@ -473,7 +476,7 @@ module ol_sched
         end else if (run_q.march_ended) begin
           state_d = ST_DRAIN;
         end else if (pending_i.power) begin
-          run_d.hold  = 1'b1;
+          run_d.hold = 1'b1;
           state_d = ST_HOLD;
         end
       end
@@ -584,7 +587,7 @@ module ol_sched
         if (run_q.aborting) begin
           verdict_abort = run_q.batch;
         end else begin
-          verdict_judge = run_q.batch;
+          verdict_judge  = run_q.batch;
           run_d.run_fail = run_q.run_fail | judge_fail;
         end
         pulse_d.finish = run_q.batch;
@@ -631,11 +634,11 @@ module ol_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
-      run_q <= '0;
+      run_q   <= '0;
       pulse_q <= '0;
     end else begin
       state_q <= state_d;
-      run_q <= run_d;
+      run_q   <= run_d;
       pulse_q <= pulse_d;
     end
   end
@@ -735,22 +738,22 @@ module ol_sched
              ) <= int'(cfg_i.budget), clk_i, rst_ni)
   `OL_ASSERT(a_claim_in_run, claim_vec != '0 |-> run_type_o == RUN_PROD, clk_i, rst_ni)
   `OL_ASSERT(a_claim_one_cycle, state_q == ST_CLAIM |=> state_q != ST_CLAIM, clk_i, rst_ni)
-  `OL_ASSERT(a_start_after_claim, march_start_o && !run_q.retention_pass |->
-             $past(state_q == ST_CLAIM, 1), clk_i, rst_ni)
+  `OL_ASSERT(a_start_after_claim, march_start_o && !run_q.retention_pass |-> $past
+                                  (state_q == ST_CLAIM, 1), clk_i, rst_ni)
   `OL_ASSERT(a_start_ready, march_start_o |-> !march_busy_i && !boot_busy_i && !resync_o, clk_i,
              rst_ni)
   `OL_ASSERT(a_one_run, !(boot_busy_i && march_busy_i), clk_i, rst_ni)
   `OL_ASSERT(a_boot_alone, boot_req_o |-> !march_busy_i, clk_i, rst_ni)
-  `OL_ASSERT(a_mask_within_run, (run_mask_o & ~MEMS_USED) == '0 && (run_q.batch & ~run_mask_o) == '0,
-             clk_i, rst_ni)
+  `OL_ASSERT(a_mask_within_run,
+             (run_mask_o & ~MEMS_USED) == '0 && (run_q.batch & ~run_mask_o) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_mask_we_boundary, march_mask_we_o |-> march_at_boundary_i && march_credits_home_i,
              clk_i, rst_ni)
   `OL_ASSERT(a_mask_we_shrinks, march_mask_we_o |-> (march_mask_o & ~march_run_o.mask) == '0,
              clk_i, rst_ni)
-  `OL_ASSERT(a_fit_cand, state_q inside {ST_FORM, ST_RECALC} |->
-             $past(fit_cand, FIT_LATENCY) == fit_cand_now, clk_i, rst_ni)
-  `OL_ASSERT(a_fit_power, state_q inside {ST_FORM, ST_RECALC} |->
-             $stable(fit_power) && $past(fit_power, FIT_LATENCY) == fit_power, clk_i, rst_ni)
+  `OL_ASSERT(a_fit_cand, state_q inside {ST_FORM, ST_RECALC} |-> $past(fit_cand, FIT_LATENCY)
+                         == fit_cand_now, clk_i, rst_ni)
+  `OL_ASSERT(a_fit_power, state_q inside {ST_FORM, ST_RECALC} |-> $stable(fit_power) && $past
+                          (fit_power, FIT_LATENCY) == fit_power, clk_i, rst_ni)
   `OL_ASSERT(a_hold_in_batch, march_hold_o |-> run_type_o == RUN_PROD, clk_i, rst_ni)
   `OL_ASSERT(a_apply_idle, !run_active_o && !svc_pending_i |-> apply_o == '1, clk_i, rst_ni)
   `OL_ASSERT(a_done_ends_run, done_event_o |-> !run_active_o, clk_i, rst_ni)
@@ -761,10 +764,12 @@ module ol_sched
                    clk_i, rst_ni)
   `OL_ASSERT(a_retention_opt, run_q.retention_pass |-> run_q.run_opt.retention, clk_i, rst_ni)
   `OL_ASSERT(a_retention_alg,
-             march_start_o && run_q.retention_pass |-> march_run_o.alg == ALG_RETENTION, clk_i, rst_ni)
-  `OL_ASSERT(a_retention_batch,
-             march_start_o && run_q.retention_pass |-> march_run_o.mask == run_q.batch && !run_start_o,
-             clk_i, rst_ni)
+             march_start_o && run_q.retention_pass |-> march_run_o.alg == ALG_RETENTION, clk_i,
+             rst_ni)
+  `OL_ASSERT(
+      a_retention_batch,
+      march_start_o && run_q.retention_pass |-> march_run_o.mask == run_q.batch && !run_start_o,
+      clk_i, rst_ni)
 
   // BIRA handshakes
   logic compares_idle;
@@ -777,8 +782,8 @@ module ol_sched
   `OL_ASSERT(a_bira_wait_done,
              state_q == ST_ANALYZE && !bira_analyze_o |-> bira_busy_i || bira_done_i, clk_i, rst_ni)
   `OL_ASSERT(a_bira_load_batch,
-             bira_load_o |-> bira_load_mask_o != '0 && (bira_load_mask_o & ~run_q.batch) == '0, clk_i,
-             rst_ni)
+             bira_load_o |-> bira_load_mask_o != '0 && (bira_load_mask_o & ~run_q.batch) == '0,
+             clk_i, rst_ni)
   `OL_ASSERT(a_bira_load_repairable, bira_load_o |-> (bira_load_mask_o & ~bira_repairable_i) == '0,
              clk_i, rst_ni)
   `OL_ASSERT(a_bira_load_after_search, $rose(bira_load_o) |-> $past(bira_done_i), clk_i, rst_ni)

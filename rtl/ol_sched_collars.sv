@@ -289,10 +289,12 @@ module ol_sched_collars
   `OL_ASSERT(a_claim_mode, (claim_vec & $past(mode_claimed | ~MEMS_USED)) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_finish_not_dirty, (finish_vec & ($past(mode_dirty) | ~MEMS_USED)) == '0, clk_i,
              rst_ni)
-  `OL_ASSERT(a_release_dirty, (release_vec & ~$past(mode_dirty)) == '0 && (release_vec & batch_i) == '0,
-             clk_i, rst_ni)
-  `OL_ASSERT(a_one_control, (claim_vec & finish_vec) == '0 && (claim_vec & release_vec) == '0 &&
-             (finish_vec & release_vec) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_release_dirty, (release_vec & ~$past(mode_dirty)
+             ) == '0 && (release_vec & batch_i) == '0, clk_i, rst_ni)
+  `OL_ASSERT(
+      a_one_control,
+      (claim_vec & finish_vec) == '0 && (claim_vec & release_vec) == '0 && (finish_vec & release_vec) == '0,
+      clk_i, rst_ni)
   `OL_ASSERT(a_view_follows_sent, view_behind == '0, clk_i, rst_ni)
   `OL_ASSERT(a_release_after_valid, release_q != '0 |-> $past(view_valid), clk_i, rst_ni)
   `OL_ASSERT(a_ready_resync, ready_o |-> !resync_o, clk_i, rst_ni)

@@ -68,8 +68,10 @@ module ol_sched_fit
   logic  [MAX_MEMS-1:0] below;
   logic  [MAX_MEMS-1:0] fit_all;
   logic  [MAX_MEMS-1:0] reached_all;
-  logic [MAX_MEMS-1:0] fit_d, fit_q;
-  logic [MAX_MEMS-1:0] reached_d, reached_q;
+  logic  [MAX_MEMS-1:0] fit_d;
+  logic  [MAX_MEMS-1:0] fit_q;
+  logic  [MAX_MEMS-1:0] reached_d;
+  logic  [MAX_MEMS-1:0] reached_q;
 
   always_comb begin
     late_sum = partial_q;

@@ -10,23 +10,28 @@ module ol_sched_requests
     input logic clk_i,
     input logic rst_ni,
 
-    input  run_cmd_t           cmd_i,
-    input  logic               abort_i,
-    input  logic               idle_i,
-    input  logic               take_prod_i,
-    input  logic               take_infield_i,
-    output logic               pend_prod_o,
-    output logic               pend_infield_o,
-    output logic [GROUP_W-1:0] pend_group_o,
-    output run_opt_t           pend_opt_o,
-    output logic               infield_log_o
+    input  run_cmd_t               cmd_i,
+    input  logic                   abort_i,
+    input  logic                   idle_i,
+    input  logic                   take_prod_i,
+    input  logic                   take_infield_i,
+    output logic                   pend_prod_o,
+    output logic                   pend_infield_o,
+    output logic     [GROUP_W-1:0] pend_group_o,
+    output run_opt_t               pend_opt_o,
+    output logic                   infield_log_o
 );
 
-  logic pend_prod_d, pend_prod_q;
-  logic pend_infield_d, pend_infield_q;
-  logic [GROUP_W-1:0] pend_group_d, pend_group_q;
-  run_opt_t pend_opt_d, pend_opt_q;
-  logic infield_log_d, infield_log_q;
+  logic                   pend_prod_d;
+  logic                   pend_prod_q;
+  logic                   pend_infield_d;
+  logic                   pend_infield_q;
+  logic     [GROUP_W-1:0] pend_group_d;
+  logic     [GROUP_W-1:0] pend_group_q;
+  run_opt_t               pend_opt_d;
+  run_opt_t               pend_opt_q;
+  logic                   infield_log_d;
+  logic                   infield_log_q;
 
   always_comb begin
     pend_prod_d = pend_prod_q;

@@ -44,7 +44,8 @@ module ol_sched_results
   // The batch steps write in different states, the walk's writes come after them, and a collar
   // reset's abort comes last.
   logic     [MAX_MEMS-1:0] batch_fail;
-  verdict_e [MAX_MEMS-1:0] verdict_d, verdict_q;
+  verdict_e [MAX_MEMS-1:0] verdict_d;
+  verdict_e [MAX_MEMS-1:0] verdict_q;
 
   always_comb begin
     verdict_d = verdict_q;
@@ -77,9 +78,12 @@ module ol_sched_results
   assign judge_fail_o = (judge_i & batch_fail) != '0;
 
   // BIRA bookkeeping
-  logic [MAX_MEMS-1:0] bira_mask_d, bira_mask_q;
-  logic [MAX_MEMS-1:0] bira_analysed_d, bira_analysed_q;
-  logic [MAX_MEMS-1:0] bira_overflow_d, bira_overflow_q;
+  logic [MAX_MEMS-1:0] bira_mask_d;
+  logic [MAX_MEMS-1:0] bira_mask_q;
+  logic [MAX_MEMS-1:0] bira_analysed_d;
+  logic [MAX_MEMS-1:0] bira_analysed_q;
+  logic [MAX_MEMS-1:0] bira_overflow_d;
+  logic [MAX_MEMS-1:0] bira_overflow_q;
 
   always_comb begin
     bira_mask_d = bira_mask_q;
@@ -114,7 +118,7 @@ module ol_sched_results
     end
   end
 
-  assign verdict_o = verdict_q;
+  assign verdict_o   = verdict_q;
   assign load_mask_o = bira_mask_q;
 
   always_comb begin
@@ -126,9 +130,8 @@ module ol_sched_results
   end
 
   // The batch steps write one kind of verdict per cycle
-  `OL_ASSERT(a_one_write,
-             $onehot0({clear_i != '0, skip_i != '0, cancel_i != '0, abort_i != '0, judge_i != '0}),
-             clk_i, rst_ni)
+  `OL_ASSERT(a_one_write, $onehot0({clear_i != '0, skip_i != '0, cancel_i != '0, abort_i != '0,
+                                    judge_i != '0}), clk_i, rst_ni)
   `OL_ASSERT(a_bira_status, (bira_analysed_q & ~MEMS_USED) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_bira_events, !(analysis_done_i && load_done_i), clk_i, rst_ni)
 
