@@ -7,6 +7,10 @@ tb.sv
 ../formal/ol_collar_order_check.sv
 ../formal/ol_resp_check.sv
 ../formal/ol_diag_check.sv
+../formal/ol_march_check.sv
+../formal/ol_stage_check.sv
 ../formal/ol_collar_bind.sv
 ../formal/ol_resp_bind.sv
 ../formal/ol_diag_bind.sv
+../formal/ol_march_bind.sv
+../formal/ol_stage_bind.sv

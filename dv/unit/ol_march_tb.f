@@ -1,1 +1,3 @@
 ol_march_tb.sv
+../formal/ol_march_check.sv
+../formal/ol_march_bind.sv
