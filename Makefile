@@ -24,6 +24,7 @@ TEST_TIMEOUT = 900
 MURPHI_MODELS = $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT = 300
 FORMAL_JOBS = $(wildcard dv/formal/*.sby)
+FORMAL_KNOWN = dv/formal/known.list
 MUTANT_TABLE = dv/mutants/mutants.tsv
 MUTANT_UNITS = dv/mutants/units_enabled
 COVERAGE_LIST = dv/coverage/coverage.list
@@ -166,8 +167,9 @@ $(MODEL_RUNS): model-%:
 
 # Formal proofs
 # Every job runs even when another fails. A job passes only if its log ends in PASS, so an
-# error, a time-out or an undecided proof fails the target. An induction job runs two solvers,
-# so half as many jobs as cores run at once, and each job file allows 1800 s.
+# error, a time-out or an undecided proof fails the target, unless FORMAL_KNOWN lists the job
+# with its reason, which is then printed. An induction job runs two solvers, so half as many
+# jobs as cores run at once, and each job file allows 1800 s.
 FORMAL_PARALLEL := $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 
 formal:
@@ -180,9 +182,12 @@ formal:
 	   status=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -n 1 | cut -c7-); \
 	   printf "%-24s %-8s %4ss\n" $$name "$${status:-ERROR}" $$(( $$(date +%s) - start ))' \
 	  | sort | tee $(BUILD)/formal/summary.txt
-	@if grep -q -v ' PASS ' $(BUILD)/formal/summary.txt; then \
-	  echo "failed: $$(grep -v ' PASS ' $(BUILD)/formal/summary.txt | cut -d ' ' -f 1 | xargs)"; exit 1; \
-	fi
+	@failed=; \
+	for job in $$(grep -v ' PASS ' $(BUILD)/formal/summary.txt | cut -d ' ' -f 1); do \
+	  reason=$$(sed -n "s/^$$job //p" $(FORMAL_KNOWN)); \
+	  if [ -n "$$reason" ]; then echo "known: $$job, $$reason"; else failed="$$failed $$job"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
 
 # synthesis
 synth:

@@ -7,7 +7,7 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang -D OL_FORMAL_ORDER_ONLY --top ol_collar_order_formal ol_pkg.sv ol_collar_window.sv ol_collar.sv ol_collar_order_check.sv
+read_slang -D OL_FORMAL_SKIP_PROGRESS -D OL_FORMAL_SKIP_SAVE_ORDER --top ol_collar_order_formal ol_pkg.sv ol_collar_window.sv ol_collar.sv ol_collar_order_check.sv
 prep -top ol_collar_order_formal
 
 [files]

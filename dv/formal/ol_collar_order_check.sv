@@ -5,8 +5,8 @@ module ol_collar_order_check
 #(
     parameter int unsigned MEM_INDEX = 0,
     parameter geom_t GEOM = GEOM_MIXED[0],
-    // Cycles in a row that a restore may go without a write
-    parameter int unsigned STALL_LIMIT = 3,
+    // Cycles in a row that a restore may go without a write, the collar's steal limit
+    parameter int unsigned STALL_LIMIT = 2,
     localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk_i,
@@ -36,6 +36,7 @@ module ol_collar_order_check
     input logic               win_access_i,
     input logic               restoring_i,
     input logic               close_head_i,
+    input logic               slide_restore_i,
     input logic [WIN_IDX_W:0] live_count_i,
 
     // Picks the op that is followed to the port
@@ -115,7 +116,8 @@ module ol_collar_order_check
     end
   end
 
-  // Length of a restore, from a close at the queue head or the own restore after a flush
+  // Length of a restore, from a close or the first half of a slide at the queue head, or the own
+  // restore after a flush
   logic                   restore_pending;
   logic                   restore_write;
   logic [  STALL_W-1:0]   stall_q;
@@ -123,7 +125,7 @@ module ol_collar_order_check
   logic [WIN_IDX_W:0]     restored_q;
 
   assign restore_pending = service && !flush && stat_o.window_open &&
-      (restoring_i || close_head_i);
+      (restoring_i || close_head_i || slide_restore_i);
   assign restore_write = restore_pending && win_access_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,8 +150,8 @@ module ol_collar_order_check
     end
   end
 
-  // The proof splits these into two jobs, because the progress bounds need a bounded check.
-`ifndef OL_FORMAL_PROGRESS_ONLY
+  // The proofs take these groups one job at a time.
+`ifndef OL_FORMAL_SKIP_ORDER
   // Port ownership
   a_port_exclusive: assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(func_access_i) + 32'(test_access_i) + 32'(win_access_i) <= 1);
@@ -180,7 +182,7 @@ module ol_collar_order_check
 
 `endif
 
-`ifndef OL_FORMAL_ORDER_ONLY
+`ifndef OL_FORMAL_SKIP_PROGRESS
   // Progress of a restore
   a_restore_stall: assert property (@(posedge clk_i) disable iff (!rst_ni)
       stall_q <= STALL_LIMIT);
@@ -189,7 +191,7 @@ module ol_collar_order_check
   a_restore_words: assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(restored_q) + 32'(live_count_i) <= WIN_WORDS);
   a_restore_length: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restore_q <= RESTORE_LIMIT);
+      restore_q < RESTORE_LIMIT);
 `endif
 
   c_restore_stolen: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -220,7 +222,8 @@ module ol_collar_order_formal
     input chain_ctrl_t           chain_i,
     input logic                  chain_data_i,
     input logic                  chain_update_i,
-    input logic                  track_i
+    input logic                  track_i,
+    input logic [MAX_ADDR_W-1:0] watch_i
 );
 
   localparam geom_t GEOM = '{
@@ -230,8 +233,14 @@ module ol_collar_order_formal
       req_stages: 2'd0,
       rsp_stages: 2'd0
   };
-  localparam int unsigned WORDS = 1 << GEOM.addr_bits;
+  localparam int unsigned ADDR_W = int'(GEOM.addr_bits);
+  localparam int unsigned DATA_W = int'(GEOM.data_width);
+  localparam int unsigned COL_W = int'(GEOM.col_bits);
+  localparam int unsigned ROW_W = ADDR_W - COL_W;
+  localparam int unsigned ROW_WORDS = 1 << COL_W;
+  localparam int unsigned WORDS = 1 << ADDR_W;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam logic [MAX_ADDR_W-1:0] ADDR_MASK = {MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - ADDR_W);
 
   logic                  func_ready_o;
   logic                  func_rvalid_o;
@@ -257,24 +266,72 @@ module ol_collar_order_formal
 
   m_reset_first: assume property (@(posedge clk_i) !init_q || !rst_ni);
 
+  // The progress and data jobs send ops on the memory's own addresses with one test pattern,
+  // which keeps the queue small. Where a test write lands matters to them, not what it writes.
+  test_op_t op;
+
+  always_comb begin
+    op = op_i;
+`ifdef OL_FORMAL_SMALL_OPS
+    op.index = MAX_ADDR_W'(op_i.index[ADDR_W-1:0]);
+    op.background = BG_SOLID;
+    op.polarity = 1'b0;
+    op.element = '0;
+    op.step = '0;
+    op.retention = 1'b0;
+`endif
+  end
+
+  // The progress job keeps the repair register empty, since no property reads it.
+  chain_ctrl_t chain;
+  logic        chain_data;
+
+`ifdef OL_FORMAL_NO_REPAIR
+  assign chain = '0;
+  assign chain_data = 1'b0;
+`else
+  assign chain = chain_i;
+  assign chain_data = chain_data_i;
+`endif
+
   ol_collar #(
       .MEM_INDEX(0),
       .GEOM     (GEOM)
   ) u_collar (
+      .op_i        (op),
+      .chain_i     (chain),
+      .chain_data_i(chain_data),
       .*
   );
 
+  // The loose bound counts closes and the own restore only, as its k-induction needs.
+  logic slide_restore;
+
+  assign slide_restore = u_collar.head_valid && u_collar.head_flags_q.slide &&
+      u_collar.u_window.step_q < WIN_IDX_W'(WIN_SLIDE);
+
+`ifdef OL_FORMAL_LOOSE_BOUND
+  localparam int unsigned STALL_LIMIT = 3;
+  localparam logic COUNT_SLIDES = 1'b0;
+`else
+  localparam int unsigned STALL_LIMIT = 2;
+  localparam logic COUNT_SLIDES = 1'b1;
+`endif
+
   ol_collar_order_check #(
-      .MEM_INDEX(0),
-      .GEOM     (GEOM)
+      .MEM_INDEX  (0),
+      .GEOM       (GEOM),
+      .STALL_LIMIT(STALL_LIMIT)
   ) u_check (
-      .queue_count_i(u_collar.count_q),
-      .func_access_i(u_collar.func_access),
-      .test_access_i(u_collar.test_access),
-      .win_access_i (u_collar.win_access),
-      .restoring_i  (u_collar.restoring),
-      .close_head_i (u_collar.head_valid && u_collar.head_flags_q.close),
-      .live_count_i ((WIN_IDX_W + 1)'($countones(u_collar.u_window.live))),
+      .queue_count_i  (u_collar.count_q),
+      .func_access_i  (u_collar.func_access),
+      .test_access_i  (u_collar.test_access),
+      .win_access_i   (u_collar.win_access),
+      .restoring_i    (u_collar.restoring),
+      .close_head_i   (u_collar.head_valid && u_collar.head_flags_q.close),
+      .slide_restore_i(slide_restore && COUNT_SLIDES),
+      .live_count_i   ((WIN_IDX_W + 1)'($countones(u_collar.u_window.live))),
+      .op_i           (op),
       .*
   );
 
@@ -282,40 +339,54 @@ module ol_collar_order_formal
   logic                  flush;
   logic                  enqueue;
   logic                  window_q;
+  logic                  row_q;
   logic [MAX_ADDR_W-1:0] base_q;
+  logic [MAX_ADDR_W-1:0] row_base_q;
   logic                  settle_q;
   logic [COUNT_W-1:0]    pending;
   logic [MAX_ADDR_W-1:0] target;
   logic                  indexed;
+  logic                  in_range;
   logic                  in_window;
+  logic                  in_row;
 
   assign flush = ctrl_reset_i || ctrl_i.resync;
-  assign enqueue = op_i.valid && op_i.mask[0] && !flush;
+  assign enqueue = op.valid && op.mask[0] && !flush;
   assign pending = u_check.pending_q;
-  assign target = u_check.phys_addr(op_i.index, op_i.addr_mode);
-  assign indexed = op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW};
-  assign in_window = (op_i.index >> GEOM.addr_bits) == '0 && target >= base_q &&
-      target < base_q + MAX_ADDR_W'(WIN_WORDS);
+  assign target = u_check.phys_addr(op.index, op.addr_mode);
+  assign indexed = op.kind inside {OP_WRITE, OP_READ, OP_READ_RAW};
+  assign in_range = (op.index >> ADDR_W) == '0;
+  assign in_window = in_range && target >= base_q && target < base_q + MAX_ADDR_W'(WIN_WORDS);
+  assign in_row = in_range && target >= row_base_q &&
+      target < row_base_q + MAX_ADDR_W'(ROW_WORDS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q <= 1'b0;
-      base_q   <= '0;
-      settle_q <= 1'b0;
+      window_q   <= 1'b0;
+      row_q      <= 1'b0;
+      base_q     <= '0;
+      row_base_q <= '0;
+      settle_q   <= 1'b0;
     end else if (flush) begin
       window_q <= 1'b0;
+      row_q    <= 1'b0;
       settle_q <= 1'b1;
     end else begin
       if (settle_q && stat_o.test_idle) begin
         settle_q <= 1'b0;
       end
-      if (enqueue && op_i.kind == OP_WIN_OPEN) begin
+      if (enqueue && op.kind == OP_WIN_OPEN) begin
         window_q <= 1'b1;
-        base_q   <= op_i.index;
-      end else if (enqueue && op_i.kind == OP_WIN_SLIDE) begin
+        base_q   <= op.index;
+      end else if (enqueue && op.kind == OP_ROW_OPEN) begin
+        window_q   <= 1'b1;
+        row_q      <= 1'b1;
+        row_base_q <= op.index;
+      end else if (enqueue && op.kind == OP_WIN_SLIDE) begin
         base_q <= base_q + MAX_ADDR_W'(WIN_SLIDE);
-      end else if (enqueue && op_i.kind == OP_WIN_CLOSE) begin
+      end else if (enqueue && op.kind == OP_WIN_CLOSE) begin
         window_q <= 1'b0;
+        row_q    <= 1'b0;
       end
     end
   end
@@ -324,26 +395,26 @@ module ol_collar_order_formal
   m_op_credit: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !enqueue || pending < COUNT_W'(QUEUE_DEPTH));
   m_op_settle: assume property (@(posedge clk_i) disable iff (!rst_ni) !enqueue || !settle_q);
-  m_op_kind: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !enqueue || op_i.kind inside {OP_WRITE, OP_READ, OP_READ_RAW, OP_WIN_OPEN, OP_WIN_SLIDE,
-                                    OP_WIN_CLOSE, OP_FENCE});
   m_op_quiet: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !enqueue || !(ctrl_i.claim || ctrl_i.finish || ctrl_i.release_svc));
   m_op_mode: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !enqueue || stat_o.mode == CM_SERVICE || (stat_o.mode == CM_CLAIMED &&
-                                                 op_i.kind inside {OP_WRITE, OP_READ,
+                                                 op.kind inside {OP_WRITE, OP_READ,
                                                                    OP_READ_RAW, OP_FENCE}));
   m_op_open: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enqueue && op_i.kind == OP_WIN_OPEN) || (!window_q && op_i.index[1:0] == '0 &&
-                                                  op_i.index <= MAX_ADDR_W'(WORDS - WIN_WORDS)));
+      !(enqueue && op.kind == OP_WIN_OPEN) || (!window_q && op.index[1:0] == '0 &&
+                                                  op.index <= MAX_ADDR_W'(WORDS - WIN_WORDS)));
+  m_op_row_open: assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(enqueue && op.kind == OP_ROW_OPEN) ||
+      (!window_q && in_range && op.index[COL_W-1:0] == '0));
   m_op_slide: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enqueue && op_i.kind == OP_WIN_SLIDE) ||
-      (window_q && base_q <= MAX_ADDR_W'(WORDS - WIN_WORDS - WIN_SLIDE)));
+      !(enqueue && op.kind == OP_WIN_SLIDE) ||
+      (window_q && !row_q && base_q <= MAX_ADDR_W'(WORDS - WIN_WORDS - WIN_SLIDE)));
   m_op_close: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enqueue && op_i.kind == OP_WIN_CLOSE) || window_q);
+      !(enqueue && op.kind == OP_WIN_CLOSE) || window_q);
   m_op_in_window: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enqueue && stat_o.mode == CM_SERVICE && (indexed || op_i.kind == OP_FENCE)) ||
-      (window_q && (op_i.kind == OP_FENCE || in_window)));
+      !(enqueue && stat_o.mode == CM_SERVICE && (indexed || op.kind == OP_FENCE)) ||
+      (window_q && (op.kind == OP_FENCE || (row_q ? in_row : in_window))));
   m_ctrl_pulse: assume property (@(posedge clk_i) disable iff (!rst_ni)
       32'(ctrl_i.claim) + 32'(ctrl_i.finish) + 32'(ctrl_i.release_svc) <= 1);
   m_claim_idle: assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -351,29 +422,114 @@ module ol_collar_order_formal
   m_finish_idle: assume property (@(posedge clk_i) disable iff (!rst_ni)
       !ctrl_i.finish || pending == '0);
 
+  c_row_restore: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_check.restore_write && row_q && u_collar.head_flags_q.close && u_check.restored_q == 1);
+  c_slide_stolen: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_check.restore_write && u_collar.head_flags_q.slide && u_check.stall_q == 2'd2);
 
-  // Induction invariants that tie the checker to the collar's queue
+  // Queue and window invariants that every job uses
+  // The order job proves them, and the progress and data jobs, whose harnesses only narrow the
+  // inputs, take them as given.
+`ifdef OL_FORMAL_QUEUE_PROVED
+`define OL_QUEUE_INVARIANT assume
+`else
+`define OL_QUEUE_INVARIANT assert
+`endif
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
-  localparam logic [MAX_ADDR_W-1:0] ADDR_MASK = {MAX_ADDR_W{1'b1}} >> (MAX_ADDR_W - GEOM.addr_bits);
 
+  op_kind_e head_kind;
+
+  assign head_kind = u_collar.head_q.kind;
+
+  l_count: `OL_QUEUE_INVARIANT property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.count_q == pending && pending <= COUNT_W'(QUEUE_DEPTH) &&
+      PTR_W'(u_collar.wr_ptr_q - u_collar.rd_ptr_q) == PTR_W'(pending));
+  l_head: `OL_QUEUE_INVARIANT property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.head_q == u_collar.queue_q[u_collar.rd_ptr_q]);
+  l_head_flags: `OL_QUEUE_INVARIANT property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.head_flags_q.open == (head_kind inside {OP_WIN_OPEN, OP_ROW_OPEN}) &&
+      u_collar.head_flags_q.row == (head_kind == OP_ROW_OPEN) &&
+      u_collar.head_flags_q.slide == (head_kind == OP_WIN_SLIDE) &&
+      u_collar.head_flags_q.close == (head_kind == OP_WIN_CLOSE) &&
+      u_collar.head_flags_q.window == (head_kind inside {OP_WIN_OPEN, OP_ROW_OPEN, OP_WIN_SLIDE,
+                                                         OP_WIN_CLOSE}) &&
+      u_collar.head_flags_q.indexed == (head_kind inside {OP_WRITE, OP_READ, OP_READ_RAW}) &&
+      u_collar.head_flags_q.access == (u_collar.head_flags_q.indexed &&
+                                       u_collar.head_q.in_range) &&
+      u_collar.head_flags_q.write == (head_kind == OP_WRITE) &&
+      u_collar.head_flags_q.fence == (head_kind == OP_FENCE));
+  logic [WIN_WORDS-1:0] live;
+  logic [WIN_WORDS-1:0] saving;
+
+  assign live = u_collar.u_window.live;
+  assign saving = u_collar.u_window.saving;
+
+  l_window: `OL_QUEUE_INVARIANT property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_collar.window_open || u_collar.u_window.restoring_q) || u_collar.mode_q == CM_SERVICE);
+  logic word_states_ok;
+
+  always_comb begin
+    word_states_ok = 1'b1;
+    for (int unsigned entry = 0; entry < WIN_WORDS; entry++) begin
+      if (u_collar.u_window.state_q[entry] == 2'd3) begin
+        word_states_ok = 1'b0;
+      end
+    end
+  end
+
+  l_word_state: `OL_QUEUE_INVARIANT property (@(posedge clk_i) disable iff (!rst_ni) word_states_ok);
+
+`ifndef OL_FORMAL_SKIP_SAVE_ORDER
+  // Save order of the window, which the restore bound needs
+  // A word is saved only above every other live word, so the lowest live word, which a restore
+  // takes first, has its save data unless it is the first word of an open still at the head.
+  localparam logic [WIN_IDX_W-1:0] SECOND_STEP = WIN_IDX_W'(1);
+
+  logic                 first_save;
+
+  assign first_save = u_collar.head_valid && u_collar.head_flags_q.open &&
+      u_collar.u_window.step_q == SECOND_STEP && !u_collar.u_window.restoring_q;
+
+  logic span_ok;
+  logic save_top_ok;
+  logic save_alone_ok;
+
+  always_comb begin
+    span_ok = 1'b1;
+    save_top_ok = 1'b1;
+    save_alone_ok = 1'b1;
+    for (int unsigned entry = 0; entry < WIN_WORDS; entry++) begin
+      if (live[entry] && u_collar.u_window.live_offset[entry] >= ADDR_W'(WIN_WORDS)) begin
+        span_ok = 1'b0;
+      end
+      if (saving[entry] && (live & ~(WIN_WORDS'(1) << entry)) == '0 && !first_save) begin
+        save_alone_ok = 1'b0;
+      end
+      for (int unsigned other = 0; other < WIN_WORDS; other++) begin
+        if (other != entry && saving[entry] && live[other] &&
+            u_collar.u_window.live_offset[other] >= u_collar.u_window.live_offset[entry]) begin
+          save_top_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  l_span: assert property (@(posedge clk_i) disable iff (!rst_ni) span_ok);
+  l_save_top: assert property (@(posedge clk_i) disable iff (!rst_ni) save_top_ok);
+  l_save_alone: assert property (@(posedge clk_i) disable iff (!rst_ni) save_alone_ok);
+
+  l_restore_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_check.restore_pending || u_collar.candidate_ready);
+`endif
+
+`ifndef OL_FORMAL_SKIP_ORDER
+  // Induction invariants that tie the checker to the tracked op
   logic [PTR_W-1:0] tracked_slot;
   logic tracked_indexed;
 
   assign tracked_slot = u_collar.rd_ptr_q + PTR_W'(u_check.ahead_q);
   assign tracked_indexed = u_check.kind_q inside {OP_WRITE, OP_READ, OP_READ_RAW};
 
-  l_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_collar.count_q == pending && pending <= COUNT_W'(QUEUE_DEPTH) &&
-      PTR_W'(u_collar.wr_ptr_q - u_collar.rd_ptr_q) == PTR_W'(pending));
-  l_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(u_collar.window_open || u_collar.u_window.restoring_q) || u_collar.mode_q == CM_SERVICE);
-  for (genvar entry = 0; entry < WIN_WORDS; entry++) begin : g_word
-    l_word_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_collar.u_window.state_q[entry] != 2'd3);
-  end
-
-  l_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_collar.head_q == u_collar.queue_q[u_collar.rd_ptr_q]);
   l_tracked: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_check.tracking_q || (u_check.ahead_q < pending &&
                               u_collar.queue_q[tracked_slot].kind == u_check.kind_q &&
@@ -381,5 +537,145 @@ module ol_collar_order_formal
                               (!tracked_indexed ||
                                (u_collar.queue_q[tracked_slot].addr & ADDR_MASK) ==
                                u_check.addr_q)));
+`endif
+
+`ifdef OL_FORMAL_DATA
+  // Functional data through windows and repairs
+  // The macro is modelled only where the watched word can live: its array word and the word of
+  // its column in each spare row. Reads elsewhere return free data.
+  typedef enum logic [1:0] {
+    CELL_NONE,
+    CELL_ARRAY,
+    CELL_SPARE0,
+    CELL_SPARE1
+  } cell_e;
+
+  function automatic cell_e cell_of(input logic [ADDR_W-1:0] addr, input repair_t repair,
+                                    input logic [ADDR_W-1:0] watch);
+    logic [ROW_W-1:0] row;
+    row = addr[ADDR_W-1:COL_W];
+    if (addr[COL_W-1:0] != watch[COL_W-1:0]) begin
+      return CELL_NONE;
+    end else if (repair.row0_en && row == repair.row0[ROW_W-1:0]) begin
+      return CELL_SPARE0;
+    end else if (repair.row1_en && row == repair.row1[ROW_W-1:0]) begin
+      return CELL_SPARE1;
+    end else if (addr == watch) begin
+      return CELL_ARRAY;
+    end
+    return CELL_NONE;
+  endfunction
+
+  logic [ADDR_W-1:0] watch_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      watch_q <= watch_i[ADDR_W-1:0];
+    end
+  end
+
+  logic  [3:0][DATA_W-1:0] cell_q;
+  cell_e                   access_cell;
+  cell_e                   read_cell_q;
+  logic                    macro_write;
+  logic  [DATA_W-1:0]      write_mask;
+
+  assign access_cell = cell_of(mem_addr_o[ADDR_W-1:0], mem_repair_o, watch_q);
+  assign macro_write = mem_men_o && mem_wen_o && access_cell != CELL_NONE;
+  assign write_mask = mem_bm_o[DATA_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (macro_write) begin
+      cell_q[access_cell] <= (cell_q[access_cell] & ~write_mask) |
+          (mem_din_o[DATA_W-1:0] & write_mask);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_cell_q <= CELL_NONE;
+    end else begin
+      read_cell_q <= (mem_men_o && mem_ren_o) ? access_cell : CELL_NONE;
+    end
+  end
+
+  m_macro_read: assume property (@(posedge clk_i)
+      read_cell_q == CELL_NONE || mem_dout_i[DATA_W-1:0] == cell_q[read_cell_q]);
+
+  // Repair updates as the controller makes them. In service one free row entry is taken for a
+  // row of the window, or nothing changes. Any other update voids the data.
+  repair_t               repair_now;
+  repair_t               repair_new;
+  logic [ROW_W-1:0]      new_row;
+  logic [MAX_ADDR_W-1:0] row_first;
+  logic                  row_redirected;
+  logic                  take_entry0;
+  logic                  take_entry1;
+  logic                  service_update;
+
+  assign repair_now = u_collar.repair_q;
+  assign repair_new = repair_t'(u_collar.segment_q);
+  assign take_entry0 = !repair_now.row0_en && repair_new.row0_en &&
+      repair_new[$bits(repair_t)-1:MAX_ROW_W+1] == repair_now[$bits(repair_t)-1:MAX_ROW_W+1];
+  assign take_entry1 = !repair_now.row1_en && repair_new.row1_en &&
+      repair_new.io_en == repair_now.io_en && repair_new.io_idx == repair_now.io_idx &&
+      repair_new.row0_en == repair_now.row0_en && repair_new.row0 == repair_now.row0;
+  assign new_row = take_entry0 ? repair_new.row0[ROW_W-1:0] : repair_new.row1[ROW_W-1:0];
+
+  // The controller remaps only a row of its open window, once every op it sent has left the queue
+  // (after the fence beat), and before it sends the slide or close.
+  assign row_first = MAX_ADDR_W'({new_row, COL_W'(0)});
+  assign row_redirected = window_q && pending == '0 && !flush &&
+      (row_q ? row_first == row_base_q :
+               row_first >= base_q && row_first + MAX_ADDR_W'(ROW_WORDS) <=
+                                      base_q + MAX_ADDR_W'(WIN_WORDS));
+
+  assign service_update = stat_o.mode == CM_SERVICE && stat_o.repair_loaded &&
+      (repair_new == repair_now || ((take_entry0 || take_entry1) && row_redirected));
+
+  // Last functional write of the watched word, bit by bit
+  logic              watch_func;
+  logic              watch_write;
+  logic [DATA_W-1:0] expect_q;
+  logic [DATA_W-1:0] known_q;
+  logic              check_q;
+  logic [DATA_W-1:0] check_expect_q;
+  logic [DATA_W-1:0] check_known_q;
+
+  assign watch_func = func_req_i && func_ready_o && (func_addr_i & ADDR_MASK) == MAX_ADDR_W'(watch_q);
+  assign watch_write = watch_func && func_we_i && stat_o.mode != CM_CLAIMED;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q       <= '0;
+      known_q        <= '0;
+      check_q        <= 1'b0;
+      check_expect_q <= '0;
+      check_known_q  <= '0;
+    end else begin
+      if (ctrl_i.claim || (chain_update_i && !service_update)) begin
+        known_q <= '0;
+      end else if (watch_write) begin
+        expect_q <= (expect_q & ~func_bmask_i[DATA_W-1:0]) |
+            (func_wdata_i[DATA_W-1:0] & func_bmask_i[DATA_W-1:0]);
+        known_q  <= known_q | func_bmask_i[DATA_W-1:0];
+      end
+      check_q        <= watch_func && !func_we_i && stat_o.mode == CM_SERVICE;
+      check_expect_q <= expect_q;
+      check_known_q  <= known_q;
+    end
+  end
+
+  a_data_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !check_q || ((func_rdata_o[DATA_W-1:0] ^ check_expect_q) & check_known_q) == '0);
+
+  c_data_spare: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      check_q && check_known_q == '1 && u_collar.rsp_data_q &&
+      cell_of(watch_q, mem_repair_o, watch_q) inside {CELL_SPARE0, CELL_SPARE1});
+  c_data_update: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_update_i && service_update && repair_new != repair_now && known_q == '1);
+  c_data_shadow: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      check_q && check_known_q == '1 && u_collar.rsp_shadow_q);
+`endif
 
 endmodule
