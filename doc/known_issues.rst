@@ -49,14 +49,18 @@ Weaknesses
        groups are asynchronous.
    * - The proved restore bound is looser than the steal rule gives
      - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
-       window, where reasoning over the steal rule gives 2 and 24. The tighter bound needs an
-       invariant on the save order of an open that the window harness does not have yet.
-   * - The window proofs leave out the repair window
-     - The window harness of ``ol_collar`` sends no ``OP_ROW_OPEN``, so the row open of software
-       repair in service is checked in simulation only, by the bound checker and the tests.
-   * - The engine and stage checkers do not run in simulation
-     - Their models are sized for the proof (indices 0 to 3, two stages each way), so they are
-       not bound into the testbenches. The collar, comparator and fail FIFO checkers are.
+       window, over closes (row opens included) and the collar's own restore
+       (``ol_collar_restore``). The steal rule gives 2 and 24, and the job that states them is
+       undecided (see Failing tests).
+   * - The window data is checked in simulation only
+     - Until ``ol_collar_data`` is decided, functional data through windows and repair windows
+       is checked by the testbench against the reference model, and at protocol level by the
+       Murphi models.
+   * - The window proofs cover one small collar
+     - The window harness of ``ol_collar`` has 16 words of 2 bits, one column bit and no
+       register stage, so repair windows over rows of four words, wider words and the stages
+       between controller and collar are checked in simulation only, by the bound checker and
+       the tests.
    * - The functional monitor infers in-field windows from the macro pins
      - A word counts as redirected from a test-side read of it until a functional transfer to it
        next reaches the macro. A collar that kept serving a restored word from its shadow buffer
@@ -89,7 +93,26 @@ Weaknesses
 Failing tests
 -------------
 
-No test of the list is marked ``known`` at present.
+No test of the list is marked ``known`` at present. Two formal jobs are listed in
+``dv/formal/known.list``, so ``make formal`` reports them apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - State
+   * - ``ol_collar_progress``, the steal rule's restore bound (2 cycles between restore
+       writes, 24 for a full window, slides counted) with the save-order invariants
+     - Undecided. PDR did not finish within the job's 1800 s in ``make formal JOBS=8`` at a
+       load average of 60 to 105, nor in a run of its own of 25 minutes. No
+       counterexample was found, and a planted steal after three blocked cycles fails it at
+       cycle 8. k-induction does not close on the save-order invariants, because it would also
+       need the live words of every window command at every step.
+   * - ``ol_collar_data``, every functional read in service returns the last functional write,
+       through windows, repair windows and soft repairs
+     - Undecided for the same reason. Its cover job reaches a checked read from a spare row
+       after a repair window, and two planted faults (a shadow write without its bit mask, a
+       row open that saves one word fewer) fail it at cycles 8 and 12.
 
 Mutants not yet caught
 ----------------------

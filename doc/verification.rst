@@ -723,13 +723,17 @@ to the top-level testbench as follows.
 The ``ol_bira`` checker is the exception. It reads the capture slices inside the unit, and its
 invariants run in simulation as the unit's own assertions of the same names.
 
-The collar, comparator and fail FIFO checkers are bound into every simulation that holds
-their unit by ``dv/formal/ol_collar_bind.sv``, ``ol_resp_bind.sv`` and ``ol_diag_bind.sv``,
-which the file lists of the top-level and collar testbenches name. Every test therefore runs
-their properties, on the simulator and in the coverage build. In simulation ``track_i`` is tied
-high, so the collar checker follows each op in turn and the other two follow the first entry of
-a run. The engine and stage checkers are not bound, because their models are sized for the
-proof (indices 0 to 3, two stages each way).
+The collar, comparator, fail FIFO, engine and stage checkers are bound into every simulation
+that holds their unit by ``dv/formal/ol_collar_bind.sv``, ``ol_resp_bind.sv``,
+``ol_diag_bind.sv``, ``ol_march_bind.sv`` and ``ol_stage_bind.sv``, which the file lists of the
+top-level testbench name. The collar and engine unit testbenches bind their own unit's checker
+too. Every top-level test therefore runs their properties, at ``NUM_MEMS`` 1 and 16, on the
+simulator and in the coverage build. Each checker takes the real sizes from the unit it is bound
+to: the engine checker gets the build's ``NUM_MEMS`` and accepts every index of a 13-bit
+address, and each stage gets a checker with its own width and stage count. The small sizes in
+the table below belong to the proof harnesses alone. In simulation ``track_i`` is tied high, so
+the collar checker follows each op in turn and the comparator and FIFO checkers follow the first
+entry of a run.
 
 Properties about one op or entry among many follow a single one, picked by a free input
 (``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
@@ -740,7 +744,12 @@ reset in the first cycle. The slang front end defines ``SYNTHESIS``, so the unit
 Proofs by k-induction need invariants that tie a checker's model to the unit's registers. The
 harness states them as assertions named ``l_*``, which are proved along with the properties.
 They name internal registers of the unit, so a renamed register fails the job at elaboration
-and the invariant must follow it.
+and the invariant must follow it. The window harness has four proof jobs: order, restore,
+progress and data. The order and restore jobs prove the queue invariants (``l_count``,
+``l_head``, ``l_head_flags``, ``l_window``, ``l_word_state``) by k-induction. The progress and
+data jobs take them as assumptions, which is sound because their harnesses only narrow the
+order job's inputs. They send ops on the memory's own addresses with one test pattern, and the
+progress job also keeps the repair register empty, which none of its properties reads.
 
 .. list-table::
    :header-rows: 1
@@ -777,18 +786,46 @@ and the invariant must follow it.
      - Memories that are not built compare nothing. Compares, run starts and analysis requests
        are otherwise free.
    * - ``ol_collar`` with in-field windows (``ol_collar_order_check.sv``)
-     - 16 words of 2 bits, 1 column bit
-     - The controller sends ops as it would: one of the seven kinds, no more than
-       ``QUEUE_DEPTH`` without a credit, none in a cycle of claim, finish or ``release_svc``
-       and none after a flush until the collar is test-idle. In service an open is aligned and
-       in range while no window is open, a slide keeps the window in range, a close follows an
-       open, and indexed ops and fences go only to an open window, indexed ops only to its
-       eight words. In claimed mode only indexed ops and fences are sent. A claim comes only
-       while the collar is test-idle with nothing queued, and a finish only with nothing
-       queued. ``ctrl_reset_i``, ``resync`` and the functional port are free.
+     - 16 words of 2 bits, 1 column bit (rows of two words)
+     - The controller sends ops as it would: no more than ``QUEUE_DEPTH`` without a credit,
+       none in a cycle of claim, finish or ``release_svc`` and none after a flush until the
+       collar is test-idle. In service an open is aligned and in range while no window is
+       open, and so is a row open (``OP_ROW_OPEN``) on the first word of any row. A slide keeps
+       the window in range and never follows a row open, and a close follows an open of either
+       kind. Indexed ops and fences go only to an open window, indexed ops only to its eight
+       words, or to the row's words after a row open. In claimed mode only indexed ops and
+       fences are sent. A claim comes only while the collar is test-idle with nothing queued,
+       and a finish only with nothing queued. ``ctrl_reset_i``, ``resync``, the functional
+       port and the repair chain are free.
 
 The microcode words above 3 stay at zero, an ascending ``w0`` element, so RAM programs without
 a last bit still run to element 15.
+
+The window harness drives the collar's own ports, so it carries over if the collar's
+surroundings change. It relies on their present timing: an op on ``op_i`` enters the queue in
+the cycle it is valid, ``ret_o.credit`` comes in the cycle the op leaves the queue, claim,
+finish, ``release_svc``, ``resync`` and ``ctrl_reset_i`` act in the cycle they are high, and
+``mem_dout_i`` carries a read's data in the next cycle. If a register is put into the
+controller-to-collar path inside ``ol_collar``, the harness's own copies of the controller's
+state (ops without a credit, the window it believes open, the tracked op) must be taken one
+cycle later, or the assumptions must move to the register's input. The invariants named
+``l_*`` also read the collar's queue and window registers by name.
+
+The data job of the window harness (``ol_collar_data.sby``) checks the words themselves. It
+watches one word, picked by a free input at reset and held, so the proof covers every word.
+Next to the collar it models the macro cells where that word can live: its array word and the
+word of its column in each of the two spare rows. A write lands in the cell that the collar's
+repair outputs select for its address (spare row 0 first), and a read of a modelled cell returns
+that cell in the next cycle. Reads of other words return free data. The harness keeps the last
+functional write of the watched word bit by bit, as a value and a known mask. A claim voids it,
+because the test then owns the word, and so does any repair update that is not one the
+controller makes in service. In service the controller either changes nothing or takes one free
+row entry for a row of the window it has open, after every op it sent has left the queue (the
+fence beat) and before it sends the slide or close. The harness decides this from what it sent
+the collar, not from the collar's word states, so a collar that failed to redirect a word of
+that row is caught. Any other update (a boot load, a BIRA load, a change while claimed or
+dirty, a spare I/O change) is allowed but voids the known bits, as the specification leaves the
+data of such remapped rows undefined.
 
 Results
 ~~~~~~~
@@ -796,7 +833,11 @@ Results
 Times are wall-clock times of one job alone on eight cores. ``make formal`` runs half as many
 jobs side by side as there are cores, because an induction job runs two solvers, and every job
 file allows 1800 s. On a loaded machine the collar and engine jobs took up to three minutes, and
-the collar job over five minutes at a load average near 140.
+the collar job over five minutes at a load average near 140. The times of the window jobs
+below come from one run of ``make formal JOBS=8``, four jobs side by side, at a load average of
+60 to 105, in which the collar job took 599 s. The order, restore and window cover jobs were
+run again after a last change to the harness, four side by side at a similar load. A job that
+``dv/formal/known.list`` names with its reason is reported apart and does not fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -929,13 +970,13 @@ the collar job over five minutes at a load average near 140.
      - The search and its verdicts. Other geometries.
    * - With in-field windows, the macro port has one user in every cycle and mode. A
        functional access carries the request's own fields, test ops take the port only in
-       service or once owned, and window saves and restores only in service
-       (``a_port_*`` of ``ol_collar_order_check``)
+       service or once owned, and window saves and restores only in service, row opens of a
+       repair window included (``a_port_*`` of ``ol_collar_order_check``)
      - ``ol_collar`` with windows
      - prove (k-induction, depth 6)
      - pass
-     - 30 s, one job for these three rows
-     - Data of functional accesses served from the shadow buffer
+     - 29 s, one job for these three rows
+     - Rows of four words, register stages
    * - Ops reach the macro in queue order. At its credit every op accesses the macro exactly
        when it is an in-range read or write, at its own mapped address, in its direction and
        with a full mask (``a_order_access``, ``a_order_addr``)
@@ -952,19 +993,40 @@ the collar job over five minutes at a load average near 140.
      - pass
      -
      - Register stages
-   * - A restore, from a close at the queue head or the collar's own after a flush, goes at
-       most 3 cycles without a write whatever the functional side requests, and every word of
-       the window is back in service within 32 cycles of its start (``a_restore_*``)
+   * - A restore, from a close at the queue head (of a window or a row open) or the collar's
+       own after a flush, goes at most 3 cycles without a write whatever the functional side
+       requests, and every word of the window is back in service within 32 cycles of its start
+       (``a_restore_*`` with ``STALL_LIMIT`` 3, ``ol_collar_restore.sby``)
      - ``ol_collar`` with windows
      - prove (k-induction, depth 6)
      - pass
-     - 31 s
+     - 30 s
      - Slides, whose restores share the bound but are not counted
-   * - Every cover statement of a checker is reached (``*_cover.sby``)
-     - all eight
+   * - The steal rule's own bound: a restore, also the first half of a slide, goes at most 2
+       cycles without a write, and a full window is back in service within 24 cycles of its
+       start (``a_restore_*`` with ``STALL_LIMIT`` 2, ``ol_collar_progress.sby``). The save
+       order that this needs holds in every state (``l_span``, ``l_save_top``,
+       ``l_save_alone``, ``l_restore_ready``)
+     - ``ol_collar`` with windows
+     - prove (PDR)
+     - undecided, a known issue
+     - time-out at 1800 s
+     - The saves of an open or slide, which no property times
+   * - Every functional read of a word in service returns the last functional write of each
+       of its bits, through opens, row opens, slides, closes, the collar's own restore after a
+       flush, and a row repair taken while the window holds the row (``a_data_read``,
+       ``ol_collar_data.sby``)
+     - ``ol_collar`` with windows and a macro model
+     - prove (PDR)
+     - undecided, a known issue
+     - time-out at 1800 s
+     - Spare I/O changes in service, which the controller never makes. Reads while claimed or
+       dirty, which are refused.
+   * - Every cover statement of a checker and harness is reached (``*_cover.sby``)
+     - all eight, the window harness twice (with and without the macro model)
      - cover (depth 12 to 30)
      - pass
-     - 1 to 12 s, ``ol_bira`` 18 to 37 s on a loaded machine
+     - 7 to 131 s, the window harness 292 and 375 s
      -
 
 Together these cover what random simulation reaches least easily. In-order delivery through
@@ -973,14 +1035,31 @@ the collar queue is ``a_order_*`` of the window harness, and the engine's own or
 collar jobs. Nothing is lost or duplicated in the credits (``a_credit_*`` of ``ol_march`` and of
 the collar jobs, ``a_staged_credit``), in the expectation queue (``a_queue_count``,
 ``a_compare_count`` and ``a_tracked_compare`` of ``ol_resp``) or in the fail FIFO (``a_order``,
-``a_count`` and ``a_retire`` of ``ol_diag``). Progress of a window's restore under a functional
-request in every cycle is ``a_restore_*``. The restore bound follows from three properties that
-the induction proves together: no more than 3 cycles pass between restore writes, the cycles
-of a restore are at most 4 per word written plus the current stall, and the words written plus
-the words still live never exceed 8. A restore of a full window therefore takes at most 32
-cycles. A bound of 2 cycles between writes failed the induction only from a state in which the
-first word to restore still waited for its save data. No invariant rules that state out yet,
-so 3 is the proved figure.
+``a_count`` and ``a_retire`` of ``ol_diag``). That no functional write is lost or served
+twice through a window is ``a_data_read``, which is still undecided. The repair window of a
+software repair in service is part of each window job, because the harness sends
+``OP_ROW_OPEN`` like any other window command, and the data job lets the controller take a
+spare for the row while it is open. Its cover job reaches a checked read of a word that the
+repair window moved into a spare row at cycle 11 (``c_data_spare``).
+
+Progress of a window's restore under a functional request in every cycle is ``a_restore_*``.
+The bound follows from the steal rule: a restore that is ready is blocked for at most two
+cycles and issues in the third. It holds only if a restore is always ready, that is, if the
+lowest live word of the window, which a restore takes first, already has its save data. Saves
+run upwards from the base, so the one word whose data can be in flight is the highest live word
+(``l_save_top``). It is also the lowest only right after the first save of an open, while the
+open is still at the queue head and no restore can be due (``l_save_alone``). With every live
+word within eight words of the base (``l_span``), a due restore is therefore always ready
+(``l_restore_ready``), no more than 2 cycles pass between restore writes, and a restore takes
+at most 3 cycles per word, 24 for a full window. k-induction at depth 6 does not close on
+these four invariants. Its counterexample starts from a state that no run reaches, a slide
+that comes to the queue head with its step count at 2 while all eight words are live, so an
+inductive set would have to give the live words of every window command at every step. That
+set is not written yet. PDR would find it itself, but in our run of ``make formal JOBS=8`` it
+had not finished within the job's 1800 s, nor in a run of its own of 25 minutes, so the job is
+listed in ``dv/formal/known.list`` and in the known issues. Without the save order the
+bound that k-induction proves is the old one, 3 cycles and 32 for a full window, counted over
+closes and the own restore.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
@@ -992,8 +1071,9 @@ a field as undefined, so no property uses it.
 
 Each proof was shown to fail. We planted one fault at a time in a copy of the unit and ran its
 job. For the k-induction jobs we ran 24 cycles of bounded checking instead, with the ``l_*``
-invariants left out, so that the properties themselves catch the fault. Every run gave a
-counterexample.
+invariants left out, so that the properties themselves catch the fault. The faults in the
+window's progress and data ran as 16 cycles of bounded checking of their own job. Every run
+gave a counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -1046,8 +1126,14 @@ counterexample.
      - ``a_*_release_first``
    * - ``ol_collar`` loads the queue head from two entries past the one dequeued
      - ``a_order_access`` (24 cycles of bounded checking)
-   * - ``ol_collar`` steals the port only after four blocked cycles
-     - ``a_restore_stall`` (16 cycles of bounded checking)
+   * - ``ol_collar`` steals the port only after three blocked cycles
+     - ``a_restore_stall`` (16 cycles of bounded checking, failed at cycle 8)
+   * - ``ol_collar_window`` writes a functional write into its shadow entry without the bit
+       mask
+     - ``a_data_read`` (16 cycles of bounded checking, failed at cycle 8)
+   * - ``ol_collar_window`` saves one word fewer for a row open
+     - ``a_data_read`` (16 cycles of bounded checking, failed at cycle 12, after the controller
+       took a spare for the row)
    * - ``ol_rst_ctrl`` takes its request from the first synchronizer flop
      - ``a_ctrl_release_not_early``
    * - ``ol_rst_ctrl`` holds a side in reset one edge longer while the other side enters reset
