@@ -310,7 +310,7 @@ module ol_march_check
   c_mask_shrunk: cover property (@(posedge clk_i) disable iff (!rst_ni)
       march_op && mask_q == 16'h0002 && run_q.mask[1:0] == 2'b11);
   c_injected_idle: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      injected_q && !busy_o && !held_zero[1]);
+      injected_q && !busy_o && !held_zero[NUM_MEMS-1]);
   c_abort_run: cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_o && aborted_q && elem_q != '0);
 
