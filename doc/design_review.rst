@@ -298,3 +298,99 @@ chain rotation (528 shifts in the sixteen-memory build) and one rerun of about 1
      - ``infield_soft_repair_in_spare`` (repair interrupt of a fail in a spare row), and the
        done and refused codes in the software repair tests. The offline and repairing states and
        target 3 with enable clear are not checked.
+
+Registered collar interface
+---------------------------
+
+A fourth reading covered the plan for the registered controller-to-collar interface, in which
+every control, status bit and chain strobe between the controller and a collar passes through
+flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
+was before the change, and added the cases CI-1 to CI-6. CI-7 comes from a failing run of the
+test list on the changed RTL. ``R`` and ``S`` are the request and return stages of the memory,
+and memory 0 of the default build has two of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - CI-1
+     - Memory 0 is dirty with its repair loaded. ``SW_REPAIR`` (target 0, enable, row 0x10) is
+       the first access after a short ``rst_ni`` pulse. It reaches ``ol_repair`` two cycles after
+       the controller's release, while the status view still holds its reset value (service,
+       repair not loaded), so the request is refused. In the same cycles ``MEM_STATUS`` shows
+       repairing and the boot-pending bit of ``STATUS`` is set for every memory.
+     - medium
+     - A view-valid flag rises four cycles after the controller's release. Until then
+       ``ol_repair`` holds a software request as busy and decides it once the view is valid,
+       ``MEM_STATUS`` holds its reset value and the boot-pending bit is masked. The interface
+       specification gives the four cycles.
+     - ``collar_if_sw_repair_after_rst``
+   * - CI-2
+     - A second production ``CMD`` for memory 0's group waits while a batch runs. The next batch
+       claims memory 0 four cycles after the finish, while the view still shows the old claim as
+       owned, so ``MEM_STATUS`` shows offline while the collar is dirty and executes functional
+       writes, and claimed is never shown.
+     - medium
+     - The view's ``owned`` reads as 0 while a settle count runs, so offline is shown only once
+       the view shows the new claim's ownership, ``R + S + 4`` cycles after claimed.
+     - ``collar_if_status_two_batches``
+   * - CI-3
+     - The plan cleared the status stages on ``mem_iso`` but left the view register loading
+       through it. Either the view's repair-loaded flag fell two cycles late, after the collars'
+       segments were reset, so ``a_image_tracks_chain`` fired during a row repair cut by
+       ``mem_rst_ni``, or a refused pulse already in the stages was lost and ``REFUSED`` missed a
+       refused read.
+     - medium
+     - The view clears its mode, owned, idle, window and repair-loaded flags on ``mem_iso``, so
+       they read zero from the cycle after it rises for every ``S``. ``refused`` is never cleared
+       on ``mem_iso``.
+     - ``infield_memrst_row_repair`` for the flag, ``collar_if_refused_before_memrst`` for
+       ``REFUSED``
+   * - CI-4
+     - A ``RELEASE`` of dirty memory 0 executes in the last access before ``rst_ni`` falls. It
+       reaches the collar input in the cycle the controller's isolation rises and is dropped, so
+       the memory stays dirty although the write completed without an error.
+     - medium
+     - ``RELEASE`` is decided in the access cycle, so its sending flop is one cycle earlier and
+       it reaches ``ctrl_q`` of a two-stage collar in the cycle the isolation rises, the last
+       cycle a control is still taken. The specification says that a completed ``RELEASE``
+       always takes effect.
+     - ``collar_if_release_before_rst``
+   * - CI-5
+     - A finish leaves for memory 0 and ``mem_rst_ni`` resets the collar to service before the
+       settle count ends. ``MEM_STATUS`` shows dirty for seven cycles, and a ``RELEASE`` sends a
+       release to a collar in service. The plan also did not say in which cycle the sent mode
+       changes, and taking it from the ``_d`` side would enqueue a window command ahead of the
+       release or send a release together with a finish.
+     - low
+     - Every settle count ends on ``mem_iso``. The sent mode and the count change in the cycle
+       the control is on its sending flop, and ``release_d`` uses the mode of the cycle before the
+       release leaves.
+     - the collar's ``a_window_in_service`` in every walk test, and
+       ``collar_if_release_in_memrst``
+   * - CI-6
+     - The plan gave about 1,100 cycles for the worst case of the 2,048-cycle reload bound. A
+       rotation in progress when ``mem_rst_ni`` arrives is cancelled but runs to its end before
+       the boot load, which makes about 1,646 cycles.
+     - low
+     - The design notes give the corrected count. The bound still holds with about 400 cycles
+       to spare.
+     - the reload bound test, and ``collar_if_row_repair_memrst``
+   * - CI-7
+     - An offline run of a batch with memories 7 (``R + S = 3``) and 11 (``R + S = 2``) fails on
+       both at element 2, index 0xFF, step 0. The compare of memory 11 comes one cycle earlier,
+       so ``STATUS`` gives memory 11 as the first failing memory where the specification asks for
+       the lower index on a tie. Any two memories whose stage paths differ by more than the
+       distance between their failing ops are put in the wrong order in the same way. The stages
+       are not new, but the soak test found the case only on this branch (``soak``, sixteen
+       memories, seed 8).
+     - medium
+     - ``ol_diag`` delays each memory's fail flag by ``4 - R - S`` cycles before it picks the
+       first failing memory, so the fails of one op arrive together. The records and the fail
+       FIFO keep the undelayed compares.
+     - ``first_fail_tie``

@@ -40,6 +40,10 @@ Parameters and geometry
      - 0 to 2
      - register stages between the controller and the collar, each way
 
+Elaboration refuses a build with ``NUM_MEMS`` outside its range, column bits other than 1 or 2,
+more than 13 address bits, a width above 64, more than two stages either way, or fewer rows than
+an eight-word window spans. The lower limits of address bits and width are not checked.
+
 The default ``GEOM`` (``ol_pkg::GEOM_MIXED``) is the sixteen-memory build. Memory 0 of it is
 4,096 words of 32 bits with 2 column bits and two stages each way. The one-memory build is
 ``NUM_MEMS = 1`` with that memory 0.
@@ -242,16 +246,40 @@ Unrefused writes get no response.
 In service with no window the collar is a multiplexer: a transfer reaches the macro in the
 cycle it is accepted and read data returns from the macro in the next cycle.
 
-A memory is claimed when it joins an offline batch. From the cycle after the claim every
-functional request is refused. The test side owns the macro one cycle after the last accepted
-functional read before the claim has returned its data, so a claim never waits on traffic. When
-the batch ends the memory becomes dirty, because the test has overwritten it. Dirty memories
-accept functional writes and refuse reads until software writes ``RELEASE``, which returns them
-to service. A memory claimed when the controller reset asserts becomes dirty once the controller
-is out of reset. Every refused request sets the memory's bit in ``REFUSED``.
+A memory is claimed when it joins an offline batch. The claim takes effect at the collar
+``R + 1`` cycles after ``MEM_STATUS`` first shows the memory claimed, where ``R`` is the memory's
+request stages (``GEOM[m].req_stages``), and every functional transfer from that cycle on is
+refused, with ``func_err_o`` one cycle later. Transfers before it are served as in service. The
+test side owns the macro from the cycle the claim takes effect, or one cycle later if a functional
+read was accepted in the cycle before, so a claim never waits on traffic. When the batch ends the
+memory becomes dirty, because the test has overwritten it. The collar moves to dirty ``R + 1``
+cycles after ``MEM_STATUS`` first shows dirty, and until then it still refuses writes. Dirty
+memories accept functional writes and refuse reads until software writes ``RELEASE``, which
+returns them to service from the ``R + 3``-th cycle after the APB access cycle of the write. A
+``RELEASE`` that completes before ``rst_ni`` falls always takes effect. A memory claimed when the
+controller reset asserts becomes dirty once the controller is out of reset. Every refused request
+sets the memory's bit in ``REFUSED``, ``S + 3`` cycles after the cycle in which ``func_err_o`` is
+high, where ``S`` is the memory's return stages (``GEOM[m].rsp_stages``). This holds also for a
+request refused just before ``mem_rst_ni`` falls.
 
-``MEM_STATUS`` shows each memory's state, one cycle after the change that sets it. Where more
-than one row applies, the first one in the table is shown.
+For example, memory 0 of the default build (``R = S = 2``) shows claimed in cycle ``t``, refuses
+the transfers of cycle ``t+3`` onwards, and shows offline from cycle ``t+8``. A ``RELEASE`` of
+that memory executed in cycle ``a`` shows service from ``a+2``, and the collar serves functional
+reads from ``a+5``.
+
+``MEM_STATUS`` shows each memory's state. A state that the controller sets (claimed when the
+batch is formed, dirty when it ends, window) is shown one cycle after the change, and service
+after ``RELEASE`` from the second cycle after the APB access cycle of the write. A state that the
+collar reports is shown ``S + 3`` cycles after the collar changes: offline from ``R + S + 4``
+cycles after claimed is first shown (one more after a functional read in the cycle before the
+claim took effect), and service after a repair reload ``S + 3`` cycles after ``func_ready_o``
+rises. This holds also when a memory is claimed again right after its last batch, so claimed is
+always shown before offline. After ``mem_rst_ni`` falls, the memory shows repairing from the
+fifth cycle on, whatever the controller had sent to the collar just before. After ``rst_ni`` the controller needs four cycles after the release
+of its internal reset to read the collars' state, and until then ``MEM_STATUS`` shows 0 for
+every memory and the boot-pending bit of ``STATUS`` is clear. A ``RELEASE`` written in those
+cycles takes effect ``R + 3`` cycles after the fourth. Where more than one row applies,
+the first one in the table is shown.
 
 .. list-table::
    :header-rows: 1
@@ -652,6 +680,10 @@ starts. When a boot run is due at that point, its own rotation refreshes the
 image. From then on the two registers always show what the collar holds. A memory whose repair
 is not loaded (from ``mem_rst_ni`` until its boot load) holds no repair and reads zero in both.
 
+A software repair of a claimed or dirty memory changes the macro's repair outputs four cycles
+before ``STATUS[13:12]`` shows done. A boot load changes them in the cycle ``func_ready_o``
+rises.
+
 The fuse box interface is a request held high with a stable word address until a one-cycle
 acknowledge carries the data. The request then drops for at least one cycle.
 
@@ -676,6 +708,8 @@ The ``SW_REPAIR`` write itself completes without an error, and the outcome of th
 in ``STATUS[13:12]``. Only a write while a request is still busy is refused with ``pslverr_o``,
 and it leaves the code alone. A memory in reset or without its repair loaded refuses the
 request, and so does a ``mem_rst_ni`` that arrives while the request is still busy. A request
+written in the first cycles after ``rst_ni``, before the controller has read the collars' state,
+shows busy until it has, and is then taken or refused by the same rules. A request
 that enables a row entry (targets 0 and 1 with the enable bit, and target 3) with a row at or
 above the memory's row count is refused without the repair interrupt, on every path.
 
@@ -792,6 +826,15 @@ that write. Test operations only reach redirected words. Save, restore and test 
 the macro only in a cycle with no functional request at the collar. When functional requests
 have blocked a pending test-side operation for two consecutive cycles, the collar holds
 ``func_ready_o`` low for one cycle and issues that operation.
+
+A functional write to a window word is never lost. A write accepted before the word's save read
+is issued reaches the macro and is saved with the word. A write accepted after it updates the
+shadow entry once the save data has arrived, and the restore carries it. Faulty cells act on the save read and the restore write as on any
+macro access, and never on the shadow entry. So a redirected word reads back exactly what was
+written to it, and after a soft repair the spare row receives the shadow entry as it stands at
+the restore. For example, a word on a cell stuck at 1 that is written with 0 before its save is
+saved with the 1, and the spare row then holds the 1 until the word is written again. Written
+with 0 after its save, the same word reads 0 while redirected and keeps the 0 in the spare.
 
 Soft repair
 ~~~~~~~~~~~
@@ -924,8 +967,8 @@ reset.
    * - 0x000
      - ``ID``
      - RO
-     - ``0x4F4C0001``
-     - block identifier and version
+     - ``0x4F4C0100``
+     - [31:16] block identifier ``0x4F4C``, [15:8] major version, [7:0] minor version (1.0)
    * - 0x004
      - ``CMD``
      - WO
@@ -1133,7 +1176,7 @@ The TAP follows IEEE 1149.1 with a 4-bit instruction register. Capture-IR loads 
      - ``1111`` and every other code
      - one-bit bypass
 
-The IDCODE is ``{version 0x1, part 0xB15 followed by 2'b00 and strap_i, manufacturer 11'h000,
+The IDCODE is ``{version 0x1 (the major version), part 0xB15 followed by 2'b00 and strap_i, manufacturer 11'h000,
 1}``. The SoC integrator replaces the manufacturer field with its own JEDEC code.
 
 The access word is shifted least significant bit first: [31:0] write data, [43:32] register

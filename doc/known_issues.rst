@@ -44,9 +44,12 @@ Weaknesses
    * - Spares are not tested during a BIRA run
      - Repair is bypassed during the run, so a defective spare row or I/O shows only in the next
        run.
-   * - The multi-bit TCK-to-core crossing relies on its handshake
-     - The timing constraints give the crossing's data no maximum-delay bound, because the clock
-       groups are asynchronous.
+   * - The TAP crossing is checked by static timing and simulation only
+     - The access word and the returned data are bounded to one core clock period in the timing
+       constraints, and the bound is met in synthesis and at both layout corners, but no
+       structural crossing check is run. That the handshake holds the data steady while it is
+       sampled is checked only by the TAP's assertions in simulation, and the bound leaves the
+       two clock trees' latencies out.
    * - The proved restore bound is looser than the steal rule gives
      - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
        window, over closes (row opens included) and the collar's own restore
@@ -69,23 +72,64 @@ Weaknesses
      - Memories with coupling, decoder or retention faults never run in-field, MISR is never
        combined with BIRA or fail logging, and soft repair and software repair in service are
        not drawn.
-   * - Functional writes to faulty words are not exercised during in-field repairs
-     - The soft repair and window tests keep random writes off every word that holds a fault or
-       may be moved by a repair while a run is active, so that the reference model's values stay
-       exact. Reads of those words are checked, and writes to them happen only between runs.
-       Reads of words on retention cells are not compared in ``infield_retention_select``,
-       because the macro model lets them decay with time and the reference model only at a
-       pause.
-   * - The layout covers one memory
-     - ``make pnr`` lays out memory 0 of the mixed geometry (4,096 words of 32 bits, two request
-       and two return stages) in two SRAM macros. Collars with no request or return stage, the
-       other geometries and the sixteen-memory build are timed only by ``make synth``.
+   * - Functional writes to faulty words are not exercised in some window corner tests
+     - The soft repair, software repair in service, abort and reset tests have followed variants
+       (``*_writes``), and so has the collar's unit test (``soft_walk_writes``). These tests still
+       keep writes off the words that hold a fault or that a repair may move.
+       ``boot_during_soft_repair`` and ``infield_memrst_row_repair`` use fuse repairs with the
+       spare I/O or a spare row, and after ``mem_rst_ni`` the testbench copies only the array
+       words from the macro model into the reference model, not the spare cells.
+       ``sw_repair_rst_ctrl`` learns whether the register changed only from the repair outputs,
+       so a followed variant would take that outcome from the design. ``infield_busy_abort``,
+       ``infield_restore_collision``, ``infield_rowfast_commit``, ``infield_abort_fifo_full``,
+       ``infield_rerun_ucode_write``, ``infield_soft_repair_commit``,
+       ``infield_sw_repair_staying_row`` and ``infield_sw_repair_after_boundary`` have no
+       followed variant yet.
+   * - Followed walks guess at two points
+     - After an abort or ``rst_ni``, a pass write whose data equals the word's shadow entry may
+       be the first restore of the close. The model takes it as a pass write until the next test
+       operation decides, so a functional access to that word in between could be predicted
+       wrongly. A software request that reaches the block between the last operation of a pass
+       and its window boundary is served by the block at that boundary and by the model one
+       window later, so the followed tests write their requests well inside a pass.
+   * - The followed walks take the interleaving from the pins
+     - The model applies functional and test operations in the order the macro pins show them.
+       That order is free by the specification, and the model checks each test operation against
+       its own sequence, but a collar that served a functional access at the wrong moment and
+       showed it consistently at the pins would be followed rather than caught. The shadow and
+       redirect checks of the functional monitor still apply.
+   * - The message model sends one test op per pass
+     - With two, ``ol_window_msg`` ran past the 300-second limit of ``make model``. What the cut
+       leaves out is listed in the verification document, section "Models and results".
+   * - The functional monitor allows refused reads for eight cycles after ``RELEASE``
+     - The interface specification now returns a dirty memory to service ``R + 3`` cycles after
+       the access cycle, at most five, but the monitor still takes refusals in the eight cycles
+       after the ``RELEASE`` write completes. A collar that served reads a few cycles late would
+       pass the random traffic and be caught only by a directed read such as the one in
+       ``sw_repair_release_busy``.
+   * - The layout covers two memories
+     - ``make pnr`` lays out memories 0 and 1 of the mixed geometry, 4,096 words of 32 bits with
+       two stages each way in two SRAM macros and 256 words of 8 bits with no stage in one.
+       Collars with one stage, the other geometries and the sixteen-memory build are timed only
+       by ``make synth``, whose estimate of the layout leaves the sixteen-memory build 0.01 ns of
+       slack on its worst path (into ``mem_din_o`` of memory 4, which has no request stage).
+   * - Register changes are seen to within two cycles
+     - An APB transfer takes two cycles, so the collar interface tests read ``MEM_STATUS``,
+       ``STATUS`` and ``REFUSED`` every second cycle. A change is placed exactly only where the
+       runs read in both phases, as ``collar_if_latency`` does. There a claim shown one cycle
+       late at every run would still fail, but the other tests allow one cycle either way.
    * - The equivalence check of the layout does not look at glitches or crossings
      - It runs with two clocks, so glitches on clocks and resets and the crossings between
        ``clk_i`` and ``tck_i`` are not checked by it.
    * - The netlist test runs without timing
      - ``make pnr`` runs one top-level test and the reset check on the synthesized netlist with
        the cell models' timing blocks off, and none on the routed netlist with its delays.
+   * - The repair image proof covers two memories and relies on assumptions
+     - ``ol_repair_image`` proves the image rule with two collars. The reset sequencer enters as
+       its contract, and the boot request, BIRA results and row requests as the assumptions of
+       the harness, which the scheduler, the walk and ``ol_bira`` are not proved to meet. The
+       proof has not been shown to fail on a planted fault, because bounded checking of the
+       90-cycle trace that reaches a repair did not finish.
    * - No sign-off DRC or LVS of the layout
      - ``make pnr`` checks the router's own DRC only. The PDK's DRC and LVS decks are not run on
        the merged GDS.
@@ -93,8 +137,34 @@ Weaknesses
 Failing tests
 -------------
 
-No test of the list is marked ``known`` at present. Two formal jobs are listed in
-``dv/formal/known.list``, so ``make formal`` reports them apart.
+These runs of the list are marked ``known``. Each case gives the run, the cycle and the
+specification's rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Run
+     - Case
+   * - ``collar_if_single_boot`` at ``NUM_MEMS`` 1 and 16, seed 309
+     - After ``mem_rst_ni`` alone every fuse word is requested twice, so the boot load runs a
+       second time although the first one completed. In the one-memory build ``mem_rst_ni`` is
+       low in cycle 8126 and released after edge 8128, words 0 and 1 are requested in cycles
+       8133 and 8136 and again in 8194 and 8201, and ``func_ready_o`` rises in 8257. The
+       sixteen-memory build requests all 32 words twice (64 requests) after the ``mem_rst_ni``
+       of cycle 9207. A boot at power-up and the reload after a boot cut by ``rst_ni`` request
+       every word once. The specification has a boot run load the collars without their repair,
+       and a second load finds none. With a fuse box that always acknowledges after 16 cycles,
+       two loads of sixteen memories would take longer than the 2,048-cycle reload bound (by
+       reasoning, not run).
+   * - ``collar_if_row_repair_memrst`` at ``NUM_MEMS`` 1, seed 306
+     - A ``SW_REPAIR`` of target 3 on memory 0 in service, written in cycle 445 with no run
+       since power-up, is cut by ``mem_rst_ni`` in cycle 446. After the reload ``MEM_STATUS``
+       shows verdict 5 (aborted) where the specification gives 0 (none), since no batch of the
+       memory ran. All 18 offsets of the sweep show it. The sixteen-memory build keeps verdict 0
+       on memories 1, 11 and 12. Every other check of the run passes.
+
+Two formal jobs are listed in ``dv/formal/known.list``, so ``make formal`` reports them apart.
 
 .. list-table::
    :header-rows: 1
@@ -117,15 +187,4 @@ No test of the list is marked ``known`` at present. Two formal jobs are listed i
 Mutants not yet caught
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - State
-   * - 39, the repair image held for every slot during a soft or row repair
-     - Survives every soft-repair and software repair test tried, ``repair_words_sw_repair``
-       included, and eqy finds it different from the unit. The image already equals every
-       collar's register when such a repair starts, so we expect no top-level test to catch it
-       (see "Mutants" in the verification document). Rows 10 and 36 already use the two waivers,
-       so the row is marked ``known`` in the table, and ``make mutants`` reports it apart as a
-       known survivor instead of failing on it.
+No mutant of the table survives unless waived.

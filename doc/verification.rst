@@ -90,6 +90,26 @@ entries by operation and then by memory.
      - 1 when a fault sits on the word's array cells or on the spare cells it maps to now.
    * - ``olm_set_infield_log(enable)``
      - Later walks append their failing compares to the fail log, which they do not clear.
+   * - ``olm_live_begin(mem)``, ``olm_live_end(mem)``
+     - Start and stop following a memory operation by operation (see Followed walks).
+       ``olm_live_end`` returns -1 while a word is still redirected or a request is waiting.
+   * - ``olm_live_walk(mem, alg, background, either_down, soft)``, ``olm_live_walk_end(mem)``
+     - Start a followed walk, clearing the memory's record as ``olm_run_infield_soft`` does, and
+       end it. ``olm_live_walk_end`` returns the number of passes, or -1 when words are left
+       redirected.
+   * - ``olm_live_test_op(mem, addr, we, data, mask)``
+     - One test-side macro operation as the pins show it. Returns -1 when it is not the one the
+       model expects.
+   * - ``olm_live_write(mem, addr, data, bmask)``, ``olm_live_read(mem, addr)``
+     - A functional write or read of a followed memory, to the shadow entry of a redirected word
+       and to the array otherwise.
+   * - ``olm_live_cut(mem)``
+     - Let the pass in progress end early, for an abort or a controller reset.
+   * - ``olm_live_drop(mem)``
+     - Drop the window of a followed memory without a restore, as a collar reset does.
+   * - ``olm_live_sw_repair(mem, row)``, ``olm_live_sw_result(mem)``
+     - A free-row software request on a followed memory, and the entry it took (-1 none free, -2
+       row already in a spare, -3 not served yet).
    * - ``olm_select(index)``
      - Switch to the model state of instance 0 to 3 of the chain testbench. Every state holds
        all of the above. State 0 is the one in use at start, and a state selected for the first
@@ -119,7 +139,76 @@ starts it, so a word that a repair moves between two differently faulty places c
 value until the hardware has moved it. The testbench takes a snapshot of every word before the
 prediction, and a word whose predicted value differs afterwards may read the old value until the
 new one has been seen once. Random writes keep off such words and off every word that
-``olm_fault_word`` names while a run can move them, so the expected values stay exact.
+``olm_fault_word`` names while a run can move them, so the expected values stay exact. The
+followed walks below lift that restriction.
+
+Followed walks
+~~~~~~~~~~~~~~
+
+The prediction above runs the whole walk before the hardware starts it, so it cannot know
+whether a functional write reaches a word before its save, while it is redirected or after its
+restore. The tests named ``*_writes`` and ``infield_repair_write_sweep`` therefore let the model
+follow the memory instead. The testbench hands every test-side macro operation to
+``olm_live_test_op`` in the cycle order of the macro pins, and every functional write and read in
+between to ``olm_live_write`` and ``olm_live_read``. The model keeps its own redirect state and
+shadow entry per word:
+
+- A test read of a word in service is its save. The shadow entry takes the value read through the
+  current mapping and every fault.
+- A pass starts once exactly the eight words of a new window are redirected. Its operations must
+  then come in the order the program gives, and the model checks each one (address, read or
+  write, and the data of a write) before it applies it and makes the compares.
+- At the end of a pass with failing compares and soft repair on, the failing rows take their
+  spares as in the whole walk, and a rerun pass is expected.
+- A test write of a redirected word outside a pass is its restore. Its data must equal the shadow
+  entry with a full mask, and it is written through the mapping of that moment.
+- A functional write of a redirected word updates the shadow entry with its bit mask, and any
+  other functional access goes to the array with every fault.
+
+Only the interleaving of functional and test operations comes from the hardware, which the
+specification leaves free. The data, the order of the test operations, the compares, the
+verdict, the first-fail record and the soft repair come from the model, and the testbench reads
+them once the walk has ended. Because the model follows the pins in order, it is exact also for
+a fault whose effect depends on the interleaving. The in-field section of the interface
+specification keeps such faults (coupling across a window edge) to offline tests, so the new
+tests place none. Their fault lists couple cells of one row at most, and a row always sits in
+one window.
+
+Random writes of the followed tests keep off no word. A third of them go to the rows that hold a
+fault, so the faulty rows and the rows that a repair moves are written before their save, while
+they are redirected and after their restore.
+
+A free-row software request is handed to the model with ``olm_live_sw_repair`` when the testbench
+writes ``SW_REPAIR``, and a third of the traffic then goes to the requested row too. The model
+takes the entry where the specification changes the register: at the end of a pass while the
+row is redirected by the live window, or at the first restore of a repair window that holds the
+row alone. The tests therefore write a request while the row is being saved or well before the
+walk reaches it. A request that reached the block between the last operation of a pass and the
+window boundary would be served by the block at that boundary and by the model one window later.
+
+Before an abort or a ``rst_ni`` pulse the testbench calls ``olm_live_cut``. The cut lasts until
+the walk ends, because an abort can meet the saves of a window whose pass then never runs. After
+a cut, a pass write whose data equals the word's shadow entry may also be the first restore of
+the close. The model takes it as a pass write and lets the next operation decide, which is exact
+unless a functional access reaches that word in between.
+
+At the fall of ``mem_rst_ni`` the testbench drops the window in the model with
+``olm_live_drop`` and sets the model's repair to the fuse image. No test operation reaches the
+model from then on, because the collar drops those still in flight at a point the pins do not
+show. Once ``func_ready_o`` is high again the testbench copies every array word from the macro
+model into the reference model, and reads are compared only on bits written since the reset, as
+the specification voids functional data at a collar reset.
+
+The collar's unit testbench (``dv/unit/ol_collar_tb.sv``) follows its own soft walk in the same
+way without the C model. In ``soft_walk_writes`` it places one stuck-at cell in each of six rows
+of the walk, in the macro model and in a reference of its own that routes every word through
+the repair register it loaded. Each window command marks the words it will save and restore, so
+a test read of a word due for its save is the save, a test write of a word due for its restore
+is the restore, and any other test access is an element operation. A window that holds a faulty
+row repairs it while a spare is free, which takes both spares, and reruns its elements. The
+random traffic reaches every word of the walk, faulty and repaired rows included. Every
+functional read, every test read returning to the engine and, after the close, every word of
+the macro are checked against the reference.
 
 The fail map of a memory collects, per row, the bits that failed in its last run. The exhaustive
 search tries no spare I/O and then every bit in ascending order, and takes the first choice that
@@ -194,6 +283,17 @@ unknown values, which a real macro would not accept either.
 Both models start with every spare cell at zero. The specification leaves spare contents
 undefined until written, and zero keeps the two models in step.
 
+Both models let a retention cell decay only while its macro is idle. The macro model counts the
+cycles since the macro's last access or poke (or since the fault was loaded, if that is later),
+and flips every retention cell that holds its ``VALUE`` before the access of the cycle in which
+the count reaches ``T``. The reference model has no clock. The only idle stretches it knows are
+the pauses of the retention pass, where the macro has seen no access for ``RET_DELAY`` cycles
+plus the few cycles that the engine takes to drain its writes, so it flips the cells whose ``T``
+is at most ``RET_DELAY``. The two therefore agree when every ``T`` is either at most
+``RET_DELAY``, or longer than the drain and than any other idle stretch of the test. Functional
+traffic in service and the walk's own operations keep an in-field macro busy, so retention cells
+never decay in a window. The case files use 40,000 cycles.
+
 Fuse box model
 --------------
 
@@ -256,13 +356,8 @@ reaches no cell, and the AND of both cells for an extra-cell address. Reads have
 effects. Backdoor pokes apply no fault, so a preload can break a state coupling until the next write
 to a word that holds a fault.
 
-A retention fault turns its cell from ``v`` to ``!v`` once the cell has not been written for its
-hold time ``T``. The macro model counts clock cycles from each write of the cell and applies the
-decay before the access of the cycle in which ``T`` is reached, so a read exactly ``T`` cycles
-after the write already sees it. The reference model has no clock and applies the decay only at
-the pauses of the retention pass, when ``T`` is at most ``RET_DELAY``. The two agree as long as a
-test picks every ``T`` either at most ``RET_DELAY`` or longer than any run of the test, and the
-case files use 40,000 cycles for that reason.
+A retention fault turns its cell from ``v`` to ``!v`` once its macro has been idle for the hold
+time ``T`` (see Macro model for the exact rule).
 
 Fault lists
 -----------
@@ -413,7 +508,12 @@ effects within one write, the fault-list checks, the exhaustive search on hand-m
 separation of the instance states. The in-field cases cover the spare taken per failing row, two
 rows in one window, both entries in use, a fail in a spare row in use, a failing rerun, the
 window-edge fault, the retention program in a window and free-row software repair, each with the
-repair words and the functional values before and after. It also runs every case file. It is
+repair words and the functional values before and after. Followed walks are checked against the whole walk
+on ``soft_two_rows`` with no traffic, and by hand on ``sa1`` and ``tf_down`` for writes before
+the save, while redirected (with a bit mask) and after the restore, with and without soft repair,
+and for refused operations. Followed software requests are checked for a repair window alone
+(the stuck value saved into the spare), a row already in a spare and a row of the live window,
+and a dropped window and a cut that meets the saves of the next window are checked as well. It also runs every case file. It is
 built with any C99 compiler and takes the case folder as its
 argument, for example:
 
@@ -470,12 +570,22 @@ Models and results
 
 Both models use a memory of 6 one-bit words, a window of 4 words sliding by 2
 (two windows per walk, shadow entry = address modulo 4), rows of 2 aligned
-words, one spare row, a collar queue of 2 entries with 2 credits, and up to 2
-test reads or writes per pass over a window. The engine chooses every test
-address inside the window, when to fence, whether the window fails and in
-which row, and when to abort. Functional reads and writes go to any word at
-any time. The runs below used rumur 2025.02.02 from Debian, the C output built
-with ``cc -O2 -mcx16`` and 8 threads.
+words, one spare row and a collar queue of 2 entries with 2 credits. The
+pipeline model sends up to 2 test reads or writes per pass over a window, and
+the message model sends one. The engine chooses every test address inside the
+window, when to fence, whether the window fails and in which row, and when to
+abort. Functional reads and writes go to any word at any time. The runs below
+used rumur 2025.02.02 from Debian, the C output built with ``cc -O2 -mcx16``
+and 8 threads.
+
+The message model was cut to one test op per pass when the collar's view of the
+controller reset became a step of its own. With two, ``make model-ol_window_msg``
+explored 3,040,000 states in 192 s on a machine with a load average near 70 and
+was stopped at the 300-second limit while it proved the liveness property. With
+one test op per pass the message model never has two test ops of one pass in
+the collar queue together, nor two read beats of one pass on the return channel.
+The pipeline model still covers both, clocked and without the resets' message
+orders.
 
 .. list-table::
    :header-rows: 1
@@ -490,8 +600,8 @@ with ``cc -O2 -mcx16`` and 8 threads.
        collar queue and window, save data returning in any order, own restore,
        spare-row update through the repair chain, boot load, rst_ni alone,
        mem_rst_ni alone, functional reads and writes
-     - 1,840,669
-     - 47 s (76 s CPU)
+     - 1,132,439
+     - 207 s at a load average near 70 (54 s CPU)
    * - ``ol_collar_pipe.m``
      - Same engine, clocked. Collar queue, per-word state, one save read in
        flight with one-cycle latency, restore, steal rule with STEAL_LIMIT 2,
@@ -1022,6 +1132,17 @@ run again after a last change to the harness, four side by side at a similar loa
      - time-out at 1800 s
      - Spare I/O changes in service, which the controller never makes. Reads while claimed or
        dirty, which are refused.
+   * - During a soft or row repair, the image that holds every slot equals the image kept by the
+       earlier rule, which wrote the chain's bits into every slot but the target's new field, for
+       every collar with its repair loaded and for the memory of every row request it chooses an
+       entry for (``a_image_same``, ``a_row_pick_same``). Between operations the image of a
+       loaded collar is its register (``l_image_register``)
+     - ``ol_repair`` with two collars (``ol_repair_image``)
+     - prove (k-induction, depth 4)
+     - pass
+     - 139 s and 155 s in two runs on a loaded machine
+     - More than two memories. The reset sequencer is replaced by its contract, and the
+       scheduler, walk and BIRA by the assumptions listed below
    * - Every cover statement of a checker and harness is reached (``*_cover.sby``)
      - all eight, the window harness twice (with and without the macro model)
      - cover (depth 12 to 30)
@@ -1060,6 +1181,22 @@ had not finished within the job's 1800 s, nor in a run of its own of 25 minutes,
 listed in ``dv/formal/known.list`` and in the known issues. Without the save order the
 bound that k-induction proves is the old one, 3 cycles and 32 for a full window, counted over
 closes and the own restore.
+
+The image harness wires ``ol_repair`` to two collars as the top does, with the collar status
+hidden during isolation and the chain controls gated by the controller's isolation. The resets
+and isolation levels are inputs held to the sequencer's contract from the design notes: each
+reset follows a cycle of isolation unless both assert together, isolation that rises alone is
+followed by the reset, and a collar reset lasts at least two cycles. The other inputs are free
+except for what the rest of the controller guarantees: a boot request falls in the cycle after a
+collar reset, BIRA results stand still during their load, and BIRA loads and row repairs name
+memories of the build. A row repair names a memory with a valid image and its repair loaded,
+except in the isolation cycle before a collar reset and the first cycle of the reset, which the
+walk needs to see it. The ``l_*`` invariants carry the induction. The main one states that,
+while a rotation runs undisturbed, the chain holds the captured registers still to come below the
+bits already shifted in. Unlike the other jobs, this one has not been shown to fail on a planted
+fault yet. The shortest trace that reaches a repair with loaded collars is about 90 cycles long,
+and bounded checking of a copy that took a row repair's new field into the image during the
+rotation reached cycle 48 before the 1800 s time-out of its job file.
 
 The done check found that an abort arriving in the drain phase, in the cycle the last credit
 came home, raised ``done_o`` twice, the first time with ``busy_o`` still high. The scheduler
@@ -1424,12 +1561,17 @@ the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
        ``infield_mem_rst_during_repair``, and then ``repair_words_sw_repair`` at both
        configurations. eqy found the unit and the mutant different within 2 cycles from a free
        start, where the chain can return any bits
+   * - Rows 2, 6, 11, 13, 20, 23, 27 and 33, after the two-stage fit, the collar's elaboration
+       checks, the geometry lookup and the repair image change moved their lines
+     - all killed
 
 Rows 9, 12 and 34 then left the table, because their lines are gone: the scheduler's and the
 in-field walk's registers were packed into structs when ``ol_sched`` was split, so each of them
 is now one assignment of a whole struct. Row 11's line is the same assignment under the packed
 name (``run_d.hold``), so its text follows the new name, and row 8's line moved with the BIRA
-bookkeeping to ``ol_sched_results.sv``. The table keeps 33 rows.
+bookkeeping to ``ol_sched_results.sv``. Row 38 left later, because the geometry lookups of
+``ol_repair`` and ``ol_online`` now go through the package function ``ol_geom``, which indexes
+the geometry array instead of looping over the memories. The table keeps 32 rows.
 
 The two results of the row 36 loop are the same with the loop starting at 1. A pair of entries
 that share a row is still found, because entry 0 is still compared with every other entry while
@@ -1437,13 +1579,14 @@ it is the outer index. A bit held by three entries still gives its lowest
 entry a count of two, because that entry's count only lacks entry 0 when entry 0 is not among
 the three.
 
-Row 39 holds the image of every slot during a soft or row repair, where the unit holds only the
-target's new fields. We expect no top-level test to see it. Each chain operation shifts every
-collar's register back into place, and the image already equals those registers when a soft or
-row repair starts: the scan after ``rst_ni`` refills it, and after ``mem_rst_ni`` the boot run
-writes every memory's image from its fuse record. The bits that the mutant keeps are therefore
-the bits the chain would have written. This argument rests on the image rules of the
-specification and on the operation order of ``ol_repair``, not on a proof.
+Row 39 held the image of every slot during a soft or row repair, where the unit then held only
+the target's new field, and it survived every test. ``ol_repair`` now holds every slot during
+those repairs, so the term the row changed is gone and the row left the table. The image of a
+loaded collar already equals its register when such a repair starts, because the scan after
+``rst_ni`` refills it and, after ``mem_rst_ni``, the boot run writes every memory's image from
+its fuse record, so the bits the chain would write are the bits the image holds. The job
+``ol_repair_image`` of ``make formal`` proves this in the system (see "Formal proofs"), and the
+table keeps 31 rows.
 
 Test plan
 ---------
@@ -1533,6 +1676,15 @@ sequence, before the monitor was taught both. The scoreboard caught a read that 
 claim, first in soak seed 6 and then in ``bira_claim_reads``, before the collar was fixed. The ownership rule
 has not fired.
 
+Illegal builds
+~~~~~~~~~~~~~~
+
+``ol_mbist`` checks ``NUM_MEMS`` at elaboration and each collar checks its own geometry, so an
+illegal build stops with an error that names the parameter. ``make lint`` elaborates the top with
+``NUM_MEMS = 17`` in slang and passes only if slang refuses it with the top's own message. The
+geometry checks were tried by hand in slang on collars with a bad geometry of each kind, and no
+make target runs them.
+
 Four instances on one JTAG chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1598,6 +1750,13 @@ fixed.
      - ``mixed.faults`` on eight memories in one batch, then the same group with logging, one
        memory per batch. First failing memory over the batches.
      - passing
+   * - ``first_fail_tie``
+     - 16
+     - ``first_fail_tie.faults`` with March C- on memories 0 and 1 in one batch, which fail on
+       the same op, then on memories 0 and 13, where memory 13 fails two ops later. Memory 0 has
+       four stages and the others none. The first failing memory is 0 in both runs, as the model
+       gives.
+     - passing
    * - ``ucode_rwr_wdf``
      - 1, 16
      - March C- misses the w1 write disturb of ``cfwd_w1``. A RAM program with
@@ -1622,7 +1781,7 @@ fixed.
      - 16
      - Nine memories of 256 to 1,024 words with 0 to 2 stages each way in one batch, within 10
        times the largest size plus 64 cycles.
-     - passing
+     - passing (10,263 of 10,304 cycles)
    * - ``budget_skip``
      - 16
      - Random weights and budget: a memory over the budget is skipped and sees no test
@@ -1792,7 +1951,7 @@ fixed.
        request waits more than four cycles, and exactly one save and one restore per word plus
        80 operations per window reach the macro. The run prints ``MEASURED
        infield_cm_cycles=N max_wait=W``.
-     - passing (185,286 cycles at 1 and 185,369 at 16, longest wait 2)
+     - passing (186,391 cycles at 1 and 186,478 at 16, longest wait 1)
    * - ``infield_fault``
      - 1, 16
      - The ``sa0`` list with traffic on every word of memory 0 but the faulty one, random
@@ -1976,8 +2135,8 @@ fixed.
      - ``ALG.select = 3`` with ``RET_DELAY`` above 40,000, soft repair on, ``retention`` and
        ``sa1``. Each window runs w0, r0, w1, r1 without a pause, so the retention faults stay
        hidden, ``sa1`` fails at element 1 and row 0x297 is repaired with one rerun of 32
-       operations, within 220,000 cycles. The two words of the retention list are not compared,
-       because the macro model lets their cells decay with time.
+       operations, within 220,000 cycles. Reads of the two words of the retention list are
+       compared too, since neither model lets a busy macro's cells decay.
      - passing
    * - ``infield_cm_time_soft``, ``infield_cm_time_soft_repair``
      - 1, 16
@@ -1993,6 +2152,74 @@ fixed.
        window finds no free entry, and the walk stays within 220,000 cycles and a wait of four.
        Prints ``MEASURED infield_soft_column_cycles=N max_wait=W``.
      - passing (193,262 cycles at 1, 194,394 at 16, longest wait 1)
+   * - ``infield_soft_repair_writes``, ``infield_soft_repair_exhausted_writes``,
+       ``infield_soft_repair_spare_fail_writes``, ``infield_soft_repair_in_spare_writes``,
+       ``infield_soft_repair_after_rst_writes``, ``infield_window_edge_soft_repair_writes``,
+       ``infield_retention_select_writes``, ``infield_cm_time_soft_repair_writes``,
+       ``infield_soft_repair_column_time_writes``
+     - 1, 16
+     - The test without ``_writes``, with the memory followed by the model (see Followed walks).
+       Random writes reach every word, a third of them in the rows that hold a fault. Every
+       test-side operation is checked against the model, and so are every functional read, the
+       verdict, the record, the soft repair and the repair outputs.
+     - passing
+   * - ``infield_repair_write_sweep``
+     - 1, 16
+     - ``soft_first_window`` with soft repair, followed, in 12 walks with ``mem_rst_ni`` between
+       them. From the first save read to the restore of row 1 in the slide to base 8, a write goes
+       to row 1 or to the words on either side of it every 12 cycles, at a phase that moves by one
+       cycle per walk, so every cycle offset of the save, the update, the rerun and the restore
+       gets a write. A third of the writes are followed by a read. The writes to row 1 are
+       counted before its save, in the save's cycles, before the update, in the rerun, after it
+       and after the restore, and each count must be above zero. Row 1 reads back after every
+       walk.
+     - passing
+   * - ``sw_repair_in_service_writes``
+     - 1, 16
+     - ``sw_repair_in_service`` with memory 0 followed and the requests handed to the model. The
+       row of ``sa1`` is repaired by a repair window under writes to it, so a write before its
+       save leaves the stuck value in the spare. The same row again is refused, and the rows
+       0x300 (walk on memory 3) and the third row from the top (walk on memory 0) follow. Entry
+       or refusal, status and interrupt, repair outputs, ``REPAIR_W0``/``W1`` and every read
+       against the model.
+     - passing
+   * - ``sw_repair_live_window_writes``
+     - 1, 16
+     - ``sw_repair_live_window`` with a stuck-at cell, written at run time, in the requested row,
+       and the memory followed. The request is written while the live window saves the row.
+       Verdict and record, exactly the walk's own operations, and every read of the row before,
+       during and after its move into the spare against the model.
+     - passing
+   * - ``infield_abort_writes``, ``infield_rst_ctrl_writes``, ``infield_memrst_writes``
+     - 1, 16
+     - ``infield_abort``, ``infield_rst_ctrl`` and ``infield_memrst`` on memory 3 (memory 0 in
+       the one-memory build), followed, with stuck-at cells in 12 random words written to a
+       fault list at run time. The aborted walk keeps the model's record, ``rst_ni`` leaves no
+       word redirected after the collar's own restore, and after ``mem_rst_ni`` reads are
+       compared once their word is written again. A followed walk to the end follows each.
+     - passing
+   * - ``infield_abort_during_repair_writes``, ``infield_mem_rst_during_repair_writes``,
+       ``infield_rst_during_save_writes``, ``infield_mem_rst_mid_window_writes``
+     - 1, 16
+     - The test without ``_writes``, followed. The last two add stuck-at cells in the first
+       window's words.
+     - passing
+   * - ``infield_save_sweep_writes``
+     - 1, 16
+     - Stuck-at cells in words 3 to 7, then walks aborted in their first window. From the first
+       save read, a request to one of words 3 to 7 is presented in three cycles of four (seven
+       in ten are writes), so the saves issue in free cycles and by stealing. For every write
+       the first cycle of its request is counted from the save read of its word, and each offset
+       from -2 to +2 must occur: before the save, in the save's own cycle, while its data returns
+       and after. Memory 0 (two stages each way) and, in the sixteen-memory build, memory 1 (no
+       stage) each take at least 20 walks. The window's words are read back after each walk.
+     - passing
+   * - ``soft_walk_writes``
+     - ``ol_collar_tb``
+     - The collar's soft walk with six stuck rows under traffic that reaches them, checked
+       against the testbench's own reference (see Followed walks), on the 4,096 x 32,
+       8,192 x 64 and 256 x 8 collars.
+     - passing
    * - ``infield_sw_repair_staying_row``
      - 1, 16
      - A free-row request issued when the walk saves the row as entering words, then an abort
@@ -2054,6 +2281,81 @@ fixed.
      - 1, 16
      - As ``infield_mem_rst_during_repair`` with a fuse repair in entry 0, so the soft repair
        goes to entry 1 and the reset meets a rotation of a non-empty image.
+     - passing
+   * - ``collar_if_sw_repair_after_rst``
+     - 1, 16
+     - A dirty memory with its repair loaded, then ``SW_REPAIR`` of entry 0 as the first access
+       after a short ``rst_ni`` pulse, written 0 to 12 cycles after the release. ``STATUS`` shows
+       busy, then done, its boot-pending bit stays clear, entry 0 is written and the other
+       entries are kept. Runs on memories 1, 11 and 12 (no, one and two stages each way) of the
+       sixteen-memory build and on memory 0 of the one-memory build, as do the other tests below
+       unless they say otherwise.
+     - passing
+   * - ``collar_if_status_two_batches``
+     - 1, 16
+     - A second production ``CMD`` pending while the first batch runs, with a functional write
+       in every cycle and ``MEM_STATUS`` read back to back. Claimed is shown before offline in
+       both batches, offline follows it by ``R + S + 4`` cycles and the first refused write by
+       ``R + 1``. Writes are taken between the batches only once the collar is dirty.
+     - passing
+   * - ``collar_if_refused_before_memrst``
+     - 1, 16
+     - A refused read of a dirty memory, then ``mem_rst_ni`` falling 1 to 13 cycles after
+       ``func_err_o``. ``REFUSED`` shows exactly that memory's bit after the reset.
+     - passing
+   * - ``collar_if_release_before_rst``
+     - 1, 16
+     - ``RELEASE`` of a dirty memory, then ``rst_ni`` falling 1 to 13 cycles after its access
+       cycle. The memory is in service after the reset, and no transfer is refused from the
+       ``R + 3``-th cycle after the ``RELEASE``.
+     - passing
+   * - ``collar_if_release_in_memrst``
+     - 1, 16
+     - ``mem_rst_ni`` falling 1 to 13 cycles after ``MEM_STATUS`` first shows dirty at the end of
+       a batch, and ``RELEASE`` of the memory as the next access. ``MEM_STATUS`` reads repairing
+       from the fifth cycle after the fall and service from ``S + 3`` cycles after
+       ``func_ready_o`` rises, never dirty.
+     - passing
+   * - ``collar_if_row_repair_memrst``
+     - 1, 16
+     - ``SW_REPAIR`` target 3 on a memory in service with a fuse repair in entry 0, cut by
+       ``mem_rst_ni`` 0 to 12 cycles after the write and at five points across the request.
+       ``func_ready_o`` rises within 2,048 cycles of the release, the request ends refused
+       without the repair interrupt, the repair is the fuse record again, the boot load drives
+       it in the cycle ``func_ready_o`` rises, and the verdict stays none.
+     - failing at 1 (known)
+   * - ``collar_if_claim_at_rst``
+     - 1, 16
+     - ``rst_ni`` swept over 13 cycles around a claim, with a request in every cycle. In the
+       sixteen-memory build another memory's batch goes first, so the claim does not follow the
+       ``CMD`` write. A memory that refused a transfer is dirty after the reset and one that did
+       not is in service with its data. Verdicts read none, and no test operation reaches a macro
+       from the fourth cycle after the fall.
+     - passing
+   * - ``collar_if_release_then_repair``
+     - 1, 16
+     - ``RELEASE`` of a dirty memory and ``SW_REPAIR`` 2 to 14 cycles after it, with target 0 and
+       target 3. The memory counts as in service from the ``RELEASE``, so target 0 is refused and
+       target 3 takes entry 1 through a repair window whose operations start no earlier than
+       the collar's return to service. The row's data written while dirty is read back.
+     - passing
+   * - ``collar_if_single_boot``
+     - 1, 16
+     - Fuse requests counted at the fuse port. One request per record word at power-up and after
+       ``mem_rst_ni`` alone, none after ``rst_ni`` alone or in the 4,000 cycles after a load.
+       ``rst_ni`` swept over 13 cycles around the end of a load gives one more load for the
+       collars still without their repair, and none otherwise.
+     - failing (known)
+   * - ``collar_if_latency``
+     - 1, 16
+     - The interface's figures at the ports on memories 1, 11, 12, 3 and 4 (both stage counts
+       from 0 to 2, and the mixed cases), four runs each with reads or writes in every cycle and
+       two read phases: the first refused transfer ``R + 1`` cycles after claimed is first shown,
+       offline ``R + S + 4`` (or 5) cycles after it, writes taken ``R + 1`` cycles after dirty,
+       ``REFUSED`` ``S + 3`` cycles after ``func_err_o``, ``STATUS`` done 4 cycles after a
+       software repair changes the outputs, service two cycles after ``RELEASE`` with reads
+       taken from the ``R + 3``-th cycle, and a boot load on the outputs in the cycle
+       ``func_ready_o`` rises.
      - passing
    * - ``chain_idcode``
      - ``tb_chain``

@@ -56,6 +56,12 @@ package ol_pkg;
   // Resynchronization after a core reset
   localparam int unsigned RESYNC_CYCLES = 8;
 
+  // Registered collar interface
+  localparam int unsigned MAX_STAGES = 2;
+  localparam int unsigned CHAIN_STAGES = 2;
+  localparam int unsigned REPAIR_SETTLE = CHAIN_STAGES + MAX_STAGES + 2;
+  localparam int unsigned VIEW_FILL = MAX_STAGES + 2;
+
   // Per-memory geometry, one entry per collar
   typedef struct packed {
     logic [3:0] addr_bits;
@@ -75,6 +81,18 @@ package ol_pkg;
         req_stages: 2'(req_stages),
         rsp_stages: 2'(rsp_stages)
     };
+  endfunction
+
+  // Geometry of memory mem in a build of num_mems memories, zero for a memory the build lacks
+  function automatic geom_t ol_geom(input geom_t [MAX_MEMS-1:0] geom_table,
+                                    input int unsigned num_mems,
+                                    input logic [MEM_IDX_W-1:0] mem);
+    return int'(mem) < num_mems ? geom_table[mem] : '0;
+  endfunction
+
+  // Row bits of a memory's address, zero for a zero geometry
+  function automatic logic [MAX_ROW_W-1:0] ol_row_mask(input geom_t mem_geom);
+    return {MAX_ROW_W{1'b1}} >> (MAX_ROW_W + int'(mem_geom.col_bits) - int'(mem_geom.addr_bits));
   endfunction
 
   // Sixteen memories of mixed geometry, the default build
@@ -211,6 +229,12 @@ package ol_pkg;
     logic resync;
     logic repair_bypass;
   } collar_ctrl_t;
+
+  // Request stage payload: an op and the collar controls that leave with it
+  typedef struct packed {
+    test_op_t     op;
+    collar_ctrl_t ctrl;
+  } collar_req_t;
 
   typedef enum logic [1:0] {
     CM_SERVICE = 2'd0,

@@ -975,6 +975,323 @@ static void test_contexts(void)
   olm_select(0);
 }
 
+/* Live walks, driven here in the order the window protocol gives: saves ascending, the pass,
+   the rerun when a spare was taken, then the leaving words' restores ascending */
+typedef void (*live_hook)(int base, int stage);
+
+static int live_op_errors;
+
+static void live_op(int addr, int we, long long data)
+{
+  if (olm_live_test_op(0, addr, we, data, ONES32) != 0) {
+    live_op_errors++;
+  }
+}
+
+static void live_pass(int base, int alg)
+{
+  int element;
+
+  for (element = 0; element < 16; element++) {
+    unsigned word = (unsigned)olm_program_word(alg, element);
+    int ops = (int)((word >> OL_UC_COUNT_SHIFT) & 0x3u) + 1;
+    int down = (word & 0x3u) == OL_UC_ORDER_DOWN;
+    int n;
+    for (n = 0; n < 8; n++) {
+      int addr = base + (down ? 7 - n : n);
+      int step;
+      for (step = 0; step < ops; step++) {
+        if (word & OL_UC_KIND_READ(step)) {
+          live_op(addr, 0, 0);
+        } else {
+          live_op(addr, 1, (word & OL_UC_POL_ONE(step)) ? ONES32 : 0);
+        }
+      }
+    }
+    if (word & OL_UC_LAST) {
+      break;
+    }
+  }
+}
+
+static void live_walk(int alg, int soft, live_hook hook)
+{
+  int base;
+  int i;
+
+  live_op_errors = 0;
+  olm_live_begin(0);
+  olm_live_walk(0, alg, OL_BG_SOLID, 0, soft);
+  for (base = 0; base + 8 <= 4096; base += 4) {
+    int leaving = base + 12 > 4096 ? 8 : 4;
+    int reruns = olm_soft_reruns(0);
+    for (i = base == 0 ? 0 : 4; i < 8; i++) {
+      live_op(base + i, 0, 0);
+    }
+    if (hook) {
+      hook(base, 0);
+    }
+    live_pass(base, alg);
+    if (olm_soft_reruns(0) != reruns) {
+      live_pass(base, alg);
+    }
+    if (hook) {
+      hook(base, 1);
+    }
+    for (i = 0; i < leaving; i++) {
+      live_op(base + i, 1, olm_live_read(0, base + i));
+    }
+    if (hook) {
+      hook(base, 2);
+    }
+  }
+  expect("live walk: every operation taken", live_op_errors, 0);
+  expect("live walk: nothing left redirected", olm_live_walk_end(0) > 0, 1);
+  expect("live walk: follow ends cleanly", olm_live_end(0), 0);
+}
+
+static long long live_seen[4];
+
+static void hook_redirected_write(int base, int stage)
+{
+  if (base == 0xA58 && stage == 0) {
+    olm_live_write(0, 0xA5C, 0x00000001, ONES32);
+    live_seen[0] = olm_live_read(0, 0xA5C);
+    olm_live_write(0, 0xA5C, 0xFFFFFFFF, 0x0000FF00);
+    live_seen[1] = olm_live_read(0, 0xA5C);
+  }
+  if (base == 0xA5C && stage == 1) {
+    live_seen[2] = olm_live_read(0, 0xA5C);
+  }
+}
+
+static void hook_after_restore(int base, int stage)
+{
+  if (base == 0xA5C && stage == 2) {
+    live_seen[0] = olm_live_read(0, 0xA5C);
+    olm_live_write(0, 0xA5C, 0x0000FFFF, ONES32);
+    live_seen[1] = olm_live_read(0, 0xA5C);
+  }
+}
+
+static void test_live_walk(void)
+{
+  long long words[4096];
+  int verdict;
+  int ff[3];
+  int repair[2];
+  int a;
+  int same;
+
+  /* with no functional access the live walk is the transaction-level walk */
+  setup_default();
+  load_case("soft_two_rows.faults");
+  for (a = 0; a < 4096; a++) {
+    olm_poke(0, a, (a * 0x9E3779B1u) & 0xFFFFFFFFu);
+  }
+  olm_run_infield_soft(0, OL_ALG_ROM, OL_BG_SOLID, 0, 1);
+  verdict = olm_verdict(0);
+  ff[0] = olm_ff_element(0);
+  ff[1] = olm_ff_addr(0);
+  ff[2] = olm_soft_reruns(0);
+  repair[0] = olm_repair_word(0, 0);
+  repair[1] = olm_repair_word(0, 1);
+  for (a = 0; a < 4096; a++) {
+    words[a] = olm_read(0, a);
+  }
+  setup_default();
+  load_case("soft_two_rows.faults");
+  for (a = 0; a < 4096; a++) {
+    olm_poke(0, a, (a * 0x9E3779B1u) & 0xFFFFFFFFu);
+  }
+  live_walk(OL_ALG_ROM, 1, NULL);
+  expect("live soft_two_rows: verdict", olm_verdict(0), verdict);
+  expect("live soft_two_rows: first-fail element", olm_ff_element(0), ff[0]);
+  expect("live soft_two_rows: first-fail address", olm_ff_addr(0), ff[1]);
+  expect("live soft_two_rows: reruns", olm_soft_reruns(0), ff[2]);
+  expect("live soft_two_rows: REPAIR_W0", olm_repair_word(0, 0), repair[0]);
+  expect("live soft_two_rows: REPAIR_W1", olm_repair_word(0, 1), repair[1]);
+  same = 1;
+  for (a = 0; a < 4096; a++) {
+    same &= olm_read(0, a) == words[a];
+  }
+  expect("live soft_two_rows: functional words", same, 1);
+
+  /* a write before the save reaches the stuck cell, and the save carries it into the spare */
+  setup_default();
+  load_case("sa1.faults");
+  olm_live_begin(0);
+  olm_live_write(0, 0xA5C, 0x12345678, ONES32);
+  expect("write before the save: read", olm_live_read(0, 0xA5C), 0x92345678);
+  olm_live_end(0);
+  live_walk(OL_ALG_ROM, 1, NULL);
+  expect("write before the save: spare taken", olm_repair_word(0, 0), 0x1297);
+  expect("write before the save: read after the walk", olm_read(0, 0xA5C), 0x92345678);
+
+  /* a write to the redirected word updates the shadow entry alone, which lands in the spare */
+  setup_default();
+  load_case("sa1.faults");
+  live_walk(OL_ALG_ROM, 1, hook_redirected_write);
+  expect("write while redirected: read", live_seen[0], 0x00000001);
+  expect("write while redirected: bit mask", live_seen[1], 0x0000FF01);
+  expect("write while redirected: read in the next window", live_seen[2], 0x0000FF01);
+  expect("write while redirected: read after the walk", olm_read(0, 0xA5C), 0x0000FF01);
+
+  /* without soft repair the restore writes the shadow entry back into the stuck cell */
+  setup_default();
+  load_case("sa1.faults");
+  live_walk(OL_ALG_ROM, 0, hook_redirected_write);
+  expect("no soft repair: read while redirected", live_seen[1], 0x0000FF01);
+  expect("no soft repair: read after the walk", olm_read(0, 0xA5C), 0x8000FF01);
+
+  /* after its restore the row reads and writes the spare, which holds the stuck bit as saved */
+  setup_default();
+  load_case("sa1.faults");
+  live_walk(OL_ALG_ROM, 1, hook_after_restore);
+  expect("after the restore: read", live_seen[0], 0x80000000);
+  expect("after the restore: write", live_seen[1], 0x0000FFFF);
+
+  /* a transition fault set by a functional write fails already in element 1 */
+  setup_default();
+  load_case("tf_down.faults");
+  olm_live_begin(0);
+  olm_live_write(0, 0x7E0, 1, 1);
+  olm_live_end(0);
+  live_walk(OL_ALG_ROM, 0, NULL);
+  expect_ff("tf_down.faults set before the save", 0, 1, 0, 0x7E0, 0, 1);
+
+  /* operations out of order, and a restore of other data, are refused */
+  setup_default();
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  for (a = 0; a < 8; a++) {
+    expect("first save", olm_live_test_op(0, a, 0, 0, 0), 0);
+  }
+  errors_begin();
+  expect("element write of the wrong data", olm_live_test_op(0, 0, 1, 1, ONES32), -1);
+  errors_end("element write of the wrong data: error line");
+  olm_live_cut(0);
+  olm_live_write(0, 3, 0x55, ONES32);
+  errors_begin();
+  expect("restore of other data", olm_live_test_op(0, 3, 1, 0x54, ONES32), -1);
+  errors_end("restore of other data: error line");
+  expect("restore of the shadow entry", olm_live_test_op(0, 3, 1, 0x55, ONES32), 0);
+  errors_begin();
+  expect("walk ended with words redirected", olm_live_walk_end(0), -1);
+  expect("follow ended with words redirected", olm_live_end(0), -1);
+  errors_end("words left redirected: error line");
+}
+
+/* Free-row software requests on a followed memory, and a collar reset that drops the window */
+static void test_live_sw_repair(void)
+{
+  int a;
+
+  /* a repair window alone: the row moves into the spare at its first restore */
+  setup_default();
+  load_case("sa1.faults");
+  olm_live_begin(0);
+  olm_live_write(0, 0xA5C, 0, ONES32);
+  expect("sw repair: stuck cell before the save", olm_live_read(0, 0xA5C), 0x80000000);
+  expect("sw repair: request taken", olm_live_sw_repair(0, 0x297), 0);
+  expect("sw repair: not served before the save", olm_live_sw_result(0), -3);
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 0, 0);
+  }
+  olm_live_write(0, 0xA5D, 0x1234, ONES32);
+  expect("sw repair: not served while saved", olm_live_sw_result(0), -3);
+  live_op_errors = 0;
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("sw repair: restores taken", live_op_errors, 0);
+  expect("sw repair: entry 0", olm_live_sw_result(0), 0);
+  expect("sw repair: REPAIR_W0", olm_repair_word(0, 0), 0x1297);
+  expect("sw repair: saved stuck value in the spare", olm_live_read(0, 0xA5C), 0x80000000);
+  expect("sw repair: redirected write in the spare", olm_live_read(0, 0xA5D), 0x1234);
+  olm_live_write(0, 0xA5C, 0, ONES32);
+  expect("sw repair: spare cell clean", olm_live_read(0, 0xA5C), 0);
+
+  /* the same row again: a repair window, and the row is already in a spare */
+  olm_live_sw_repair(0, 0x297);
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 0, 0);
+  }
+  for (a = 0xA5C; a < 0xA60; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("sw repair: row already in a spare", olm_live_sw_result(0), -2);
+  expect("sw repair: REPAIR_W0 unchanged", olm_repair_word(0, 0), 0x1297);
+  expect("sw repair: follow ends cleanly", olm_live_end(0), 0);
+
+  /* a row of the live window changes at the end of the pass */
+  setup_default();
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  live_op_errors = 0;
+  for (a = 0; a < 8; a++) {
+    live_op(a, 0, 0);
+  }
+  olm_live_sw_repair(0, 1);
+  live_pass(0, OL_ALG_ROM);
+  expect("live window: entry taken at the end of the pass", olm_live_sw_result(0), 0);
+  expect("live window: REPAIR_W0", olm_repair_word(0, 0), 0x1001);
+  olm_live_write(0, 5, 0x5A5A, ONES32);
+  for (a = 0; a < 8; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("live window: operations taken", live_op_errors, 0);
+  expect("live window: row read from the spare", olm_read(0, 5), 0x5A5A);
+  expect("live window: walk ends", olm_live_walk_end(0) > 0, 1);
+  expect("live window: follow ends cleanly", olm_live_end(0), 0);
+
+  /* a collar reset drops the window, and a redirected write is lost with it */
+  setup_default();
+  olm_poke(0, 2, 0x77);
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  for (a = 0; a < 8; a++) {
+    live_op(a, 0, 0);
+  }
+  olm_live_write(0, 2, 0x1234, ONES32);
+  expect("drop: redirected write", olm_live_read(0, 2), 0x1234);
+  olm_live_drop(0);
+  expect("drop: word back in the array", olm_live_read(0, 2), 0x77);
+  olm_live_write(0, 2, 0x99, ONES32);
+  expect("drop: write reaches the array", olm_read(0, 2), 0x99);
+  expect("drop: walk ends after its one pass", olm_live_walk_end(0), 1);
+  expect("drop: follow ends cleanly", olm_live_end(0), 0);
+
+  /* an abort that meets the saves of the next window closes it before its pass */
+  setup_default();
+  olm_live_begin(0);
+  olm_live_walk(0, OL_ALG_ROM, OL_BG_SOLID, 0, 0);
+  live_op_errors = 0;
+  for (a = 0; a < 8; a++) {
+    live_op(a, 0, 0);
+  }
+  live_pass(0, OL_ALG_ROM);
+  for (a = 0; a < 4; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  olm_live_cut(0);
+  for (a = 8; a < 12; a++) {
+    live_op(a, 0, 0);
+  }
+  /* word 4 keeps the 0 that the pass would write first, so its restore is taken as a pass write
+     until the restore of word 5 shows otherwise */
+  for (a = 5; a < 12; a++) {
+    olm_live_write(0, a, 0x100 + a, ONES32);
+  }
+  for (a = 4; a < 12; a++) {
+    live_op(a, 1, olm_live_read(0, a));
+  }
+  expect("cut at the saves: close taken", live_op_errors, 0);
+  expect("cut at the saves: walk ends", olm_live_walk_end(0), 2);
+  expect("cut at the saves: follow ends cleanly", olm_live_end(0), 0);
+  expect("cut at the saves: restored word", olm_read(0, 5), 0x105);
+}
+
 int main(int argc, char **argv)
 {
   const char *tmp = getenv("TMPDIR");
@@ -1005,6 +1322,8 @@ int main(int argc, char **argv)
   test_mixed();
   test_bira();
   test_soft_repair();
+  test_live_walk();
+  test_live_sw_repair();
   test_contexts();
 
   printf("%d passed, %d failed\n", passed, failed);
