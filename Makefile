@@ -86,7 +86,8 @@ LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
-.PHONY: help ci lint test model-selftest elab coverage mutants model formal synth pnr check-tools
+.PHONY: help ci lint test model-selftest elab coverage mutants model formal formal-long synth pnr
+.PHONY: check-tools
 .PHONY: tool-versions lint-refused
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
 
@@ -98,7 +99,8 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
 	@echo "make mutants   the enabled rows of $(MUTANT_TABLE)"
 	@echo "make model     the Murphi models in dv/murphi"
-	@echo "make formal    the proofs in dv/formal, logs in $(BUILD)/formal"
+	@echo "make formal    the proofs in dv/formal, logs in $(BUILD)/formal, listed jobs cut at $(FORMAL_KNOWN_LIMIT) s"
+	@echo "make formal-long  the same with every job given its job file's limit"
 	@echo "make synth     synthesis of the 16-memory build at 64 MHz, reports in $(SYNTH_OUT)"
 	@echo "make pnr       layout of $(PNR_TOP) with its pass check, equivalence and netlist tests"
 	@echo "make check-tools, make tool-versions"
@@ -181,27 +183,49 @@ $(MODEL_RUNS): model-%:
 
 # Formal proofs
 # Every job runs even when another fails. A job passes only if its log ends in PASS, so an
-# error, a time-out or an undecided proof fails the target, unless FORMAL_KNOWN lists the job
-# with its reason, which is then printed. An induction job runs two solvers, so half as many
-# jobs as cores run at once, and each job file allows 1800 s.
+# error, a time-out or an undecided proof fails the target. A job that FORMAL_KNOWN lists as
+# undecided is reported apart with its reason when it ends in a time-out, and fails the target
+# on anything else but a pass. An induction job runs two solvers, so half as many jobs as cores
+# run at once, and each job file allows 1800 s.
 FORMAL_PARALLEL := $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+# A listed job has already run out of its 1800 s, so make formal stops it after
+# FORMAL_KNOWN_LIMIT seconds to keep CI within its time. It still runs, so an elaboration error
+# or a counterexample found in that time fails the target. make formal-long gives every job its
+# job file's own limit.
+FORMAL_KNOWN_LIMIT = 300
+FORMAL_LISTED = $(filter $(addprefix dv/formal/,$(addsuffix .sby,$(shell sed -n 's/^\(ol_[a-z_0-9]*\) .*/\1/p' $(FORMAL_KNOWN)))),$(FORMAL_JOBS))
 
 formal:
 	@command -v $(SBY) >/dev/null || { echo "$(SBY) is not on PATH"; exit 1; }
 	@test -n "$(FORMAL_JOBS)" || { echo "no job in dv/formal"; exit 1; }
+	@test -f $(FORMAL_KNOWN) || { echo "$(FORMAL_KNOWN) is missing"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I {} $(SHELL) -c \
+	@printf '%s\n' $(FORMAL_LISTED) $(filter-out $(FORMAL_LISTED),$(FORMAL_JOBS)) | \
+	  xargs -P $(FORMAL_PARALLEL) -I {} $(SHELL) -c \
 	  'name=$$(basename {} .sby); start=$$(date +%s); \
-	   $(SBY) -f -d $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; \
+	   if [ -n "$(FORMAL_KNOWN_LIMIT)" ] && grep -q "^$$name " $(FORMAL_KNOWN); then \
+	     sed "s/^timeout .*/timeout $(FORMAL_KNOWN_LIMIT)/" {} | \
+	       $(SBY) -f -d $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; \
+	   else \
+	     $(SBY) -f -d $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; \
+	   fi; \
 	   status=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -n 1 | cut -c7-); \
 	   printf "%-24s %-8s %4ss\n" $$name "$${status:-ERROR}" $$(( $$(date +%s) - start ))' \
 	  | sort | tee $(BUILD)/formal/summary.txt
 	@failed=; \
-	for job in $$(grep -v ' PASS ' $(BUILD)/formal/summary.txt | cut -d ' ' -f 1); do \
+	while read -r job status time; do \
 	  reason=$$(sed -n "s/^$$job //p" $(FORMAL_KNOWN)); \
-	  if [ -n "$$reason" ]; then echo "known: $$job, $$reason"; else failed="$$failed $$job"; fi; \
-	done; \
+	  if [ "$$status" = PASS ]; then continue; fi; \
+	  if [ "$$status" = TIMEOUT ] && [ -n "$$reason" ]; then \
+	    echo "known, not decided: $$job after $$time, $$reason"; \
+	  else \
+	    failed="$$failed $$job"; \
+	  fi; \
+	done < $(BUILD)/formal/summary.txt; \
 	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
+
+formal-long:
+	@$(MAKE) --no-print-directory formal FORMAL_KNOWN_LIMIT=
 
 # synthesis
 synth:
