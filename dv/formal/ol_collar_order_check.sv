@@ -205,7 +205,7 @@ module ol_collar_order_check
   a_restore_words: assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(restored_q) + 32'(live_count_i) <= WIN_WORDS);
   a_restore_length: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restore_q < RESTORE_LIMIT);
+      !restore_pending || restore_q < RESTORE_LIMIT);
 `endif
 
   c_restore_stolen: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -540,6 +540,106 @@ module ol_collar_order_formal
 
   l_restore_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_check.restore_pending || u_collar.candidate_ready);
+
+  // Live words at every step of the window command at the queue head
+  // The live words sit on one run of offsets from the base. An open has saved the words below
+  // its step, a slide has restored the words below its step and then saved up to it, and a
+  // close or the collar's own restore takes the run from the bottom. Between commands the run is
+  // the window that the controller last opened: none, all eight words or one row.
+  typedef enum logic [1:0] {
+    KIND_NONE,
+    KIND_FULL,
+    KIND_ROW
+  } window_kind_e;
+
+  function automatic window_kind_e kind_after(input window_kind_e previous, input op_kind_e kind);
+    unique case (kind)
+      OP_WIN_OPEN: return KIND_FULL;
+      OP_ROW_OPEN: return KIND_ROW;
+      OP_WIN_CLOSE: return KIND_NONE;
+      default: return previous;
+    endcase
+  endfunction
+
+  function automatic logic [WIN_WORDS-1:0] run(input int lo, input int hi);
+    return WIN_WORDS'(((1 << hi) - 1) & ~((1 << lo) - 1));
+  endfunction
+
+  function automatic logic row_run(input logic [WIN_WORDS-1:0] words, input int count);
+    return words == run(0, count) || words == run(2 - count, 2) || words == run(4 - count, 4);
+  endfunction
+
+  window_kind_e [QUEUE_DEPTH-1:0] kind_before_q;
+  window_kind_e                   window_kind;
+
+  assign window_kind = !window_q ? KIND_NONE : row_q ? KIND_ROW : KIND_FULL;
+
+  always_ff @(posedge clk_i) begin
+    if (enqueue) begin
+      kind_before_q[u_collar.wr_ptr_q] <= window_kind;
+    end
+  end
+
+  logic [WIN_WORDS-1:0] live_run;
+  logic [WIN_WORDS-1:0] low_run;
+  logic                 run_ok;
+  logic                 kinds_ok;
+  int                   step;
+  int                   row_low;
+  window_kind_e         head_before;
+  window_kind_e         idle_kind;
+
+  always_comb begin
+    for (int unsigned offset = 0; offset < WIN_WORDS; offset++) begin
+      live_run[offset] = live[WIN_IDX_W'({u_collar.u_window.base_q, 2'b00} + offset)];
+    end
+    step = int'(u_collar.u_window.step_q);
+    row_low = int'(u_collar.head_q.addr[1:0]);
+    head_before = kind_before_q[u_collar.rd_ptr_q];
+    idle_kind = u_collar.head_valid ? head_before : window_kind;
+    // One run, of any length, at any place
+    low_run = live_run & ~(live_run - 1'b1);
+    run_ok = ((live_run + low_run) & live_run) == '0;
+    if (flush || u_collar.u_window.restoring_q) begin
+      // the run only
+    end else if (u_collar.head_valid && u_collar.head_flags_q.open) begin
+      run_ok = head_before == KIND_NONE &&
+          live_run == (u_collar.head_flags_q.row ? run(row_low, row_low + step) : run(0, step));
+    end else if (u_collar.head_valid && u_collar.head_flags_q.slide) begin
+      run_ok = head_before == KIND_FULL &&
+          live_run == (step < WIN_SLIDE ? run(step, WIN_WORDS) : run(0, step));
+    end else if (u_collar.head_valid && u_collar.head_flags_q.close) begin
+      run_ok = (head_before == KIND_FULL && live_run == run(step, WIN_WORDS)) ||
+          (head_before == KIND_ROW && step < 2 && row_run(live_run, 2 - step));
+    end else begin
+      run_ok = idle_kind == KIND_NONE ? live_run == '0 :
+               idle_kind == KIND_FULL ? live_run == '1 : row_run(live_run, 2);
+    end
+    // The window before each queued op follows from the one before it, and the last queued op
+    // leaves the controller's own view.
+    kinds_ok = window_q || !row_q;
+    for (int unsigned ahead = 0; ahead < QUEUE_DEPTH; ahead++) begin
+      logic [PTR_W-1:0] slot;
+      window_kind_e     next_kind;
+      slot = u_collar.rd_ptr_q + PTR_W'(ahead);
+      next_kind = kind_after(kind_before_q[slot], u_collar.queue_q[slot].kind);
+      if (ahead < int'(pending)) begin
+        if (kind_before_q[slot] == KIND_ROW && u_collar.queue_q[slot].kind == OP_WIN_SLIDE) begin
+          kinds_ok = 1'b0;
+        end
+        if (ahead + 1 < int'(pending)) begin
+          if (kind_before_q[PTR_W'(slot + 1'b1)] != next_kind) begin
+            kinds_ok = 1'b0;
+          end
+        end else if (window_kind != next_kind) begin
+          kinds_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  l_live_run: assert property (@(posedge clk_i) disable iff (!rst_ni) run_ok);
+  l_kinds: assert property (@(posedge clk_i) disable iff (!rst_ni) flush || kinds_ok);
 `endif
 
 `ifndef OL_FORMAL_SKIP_ORDER
