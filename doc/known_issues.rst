@@ -126,8 +126,9 @@ Weaknesses
        the cell models' timing blocks off, and none on the routed netlist with its delays.
    * - The repair image proof covers two memories and relies on assumptions
      - ``ol_repair_image`` proves the image rule with two collars. The reset sequencer enters as
-       its contract, and the boot request, BIRA results and row requests as the assumptions of
+       its contract, and the boot request, BIRA loads and row requests as the assumptions of
        the harness, which the scheduler, the walk and ``ol_bira`` are not proved to meet. The
+       scheduler's view is modelled in the harness, not instantiated. The
        proof has not been shown to fail on a planted fault, because bounded checking of the
        90-cycle trace that reaches a repair did not finish.
    * - No sign-off DRC or LVS of the layout
@@ -172,15 +173,18 @@ Two formal jobs are listed in ``dv/formal/known.list``, so ``make formal`` repor
    * - Job
      - State
    * - ``ol_collar_progress``, the steal rule's restore bound (2 cycles between restore
-       writes, 24 for a full window, slides counted) with the save-order invariants
-     - Undecided. PDR did not finish within the job's 1800 s in ``make formal JOBS=8`` at a
-       load average of 60 to 105, nor in a run of its own of 25 minutes. No
-       counterexample was found, and a planted steal after three blocked cycles fails it at
-       cycle 8. k-induction does not close on the save-order invariants, because it would also
-       need the live words of every window command at every step.
+       writes, 24 for a full window, slides counted) with the save-order and live-run
+       invariants
+     - Undecided. ``make formal`` stops it at 300 s. PDR did not finish within 1800 s in
+       earlier full runs, nor in a run of its own of 25 minutes. k-induction at depth 6 with
+       the live words of every window command at every step (``l_live_run``, ``l_kinds``)
+       stops at ``l_live_run``, whose counterexample to induction has not been analysed. No
+       counterexample to the bound was found, and a planted steal after three blocked cycles
+       fails it at cycle 8.
    * - ``ol_collar_data``, every functional read in service returns the last functional write,
        through windows, repair windows and soft repairs
-     - Undecided for the same reason. Its cover job reaches a checked read from a spare row
+     - Undecided. ``make formal`` stops it at 300 s, and PDR ran out of 1800 s in every full
+       run so far. Its cover job reaches a checked read from a spare row
        after a repair window, and two planted faults (a shadow write without its bit mask, a
        row open that saves one word fewer) fail it at cycles 8 and 12.
 

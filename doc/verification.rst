@@ -812,6 +812,13 @@ files assume. It keeps one work folder and log per job in ``build/formal``, prin
 job and fails unless every job ends in PASS. An error, a time-out or an undecided proof is a
 failure. ``make ci`` runs it.
 
+A job that ``dv/formal/known.list`` names, with its reason, has already run out of its 1800 s
+undecided. ``make formal`` starts such a job first and stops it after ``FORMAL_KNOWN_LIMIT``
+(300 s), so that two of them do not take the CI budget. If it then ends in a time-out it is
+printed as not decided with its reason and does not fail the target. Any other result of a
+listed job (an error, a counterexample) still fails it. ``make formal-long`` gives every job the
+full 1800 s of its job file.
+
 Checkers and harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -940,14 +947,11 @@ data of such remapped rows undefined.
 Results
 ~~~~~~~
 
-Times are wall-clock times of one job alone on eight cores. ``make formal`` runs half as many
-jobs side by side as there are cores, because an induction job runs two solvers, and every job
-file allows 1800 s. On a loaded machine the collar and engine jobs took up to three minutes, and
-the collar job over five minutes at a load average near 140. The times of the window jobs
-below come from one run of ``make formal JOBS=8``, four jobs side by side, at a load average of
-60 to 105, in which the collar job took 599 s. The order, restore and window cover jobs were
-run again after a last change to the harness, four side by side at a similar load. A job that
-``dv/formal/known.list`` names with its reason is reported apart and does not fail the target.
+``make formal`` runs half as many jobs side by side as there are cores, because an induction
+job runs two solvers, and every job file allows 1800 s. The times below are wall-clock times of
+each job in one run of ``make formal JOBS=8``, four jobs side by side, on a machine shared with
+other work (load average 22 to 45). The whole run took 7 min 42 s, with the two listed jobs
+stopped at 300 s.
 
 .. list-table::
    :header-rows: 1
@@ -963,7 +967,7 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_collar``
      - prove (PDR)
      - pass
-     - 12 s, one job for every collar row
+     - 171 s, one job for every collar row
      - In-field windows. Address and data of test ops at the macro.
    * - No test op reaches the macro unless the collar is claimed and owns the port, and
        ``owned`` rises as specified after a read in the claim cycle (``a_port_owned``,
@@ -1002,7 +1006,7 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_march``
      - prove (k-induction, depth 4)
      - pass
-     - 17 s, one job for every engine row
+     - 92 s, one job for every engine row
      - Memories 2 to 15
    * - Every op of a run follows the program: element, index, step, kind, polarity, mode,
        background and mask, and injected ops pass unchanged (``a_order_*``, ``a_inject``)
@@ -1032,14 +1036,14 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_resp``
      - prove (k-induction, depth 4)
      - pass
-     - 5 s
+     - 8 s
      - ``cmp_o.misr``
    * - Entries pop in push order, count, free and empty agree, and no fail is lost
        (``a_order``, ``a_count``, ``a_free``, ``a_empty``, ``a_retire``)
      - ``ol_diag``
      - prove (k-induction, depth 4)
      - pass
-     - 18 s
+     - 89 s
      - First-fail records and the first failing memory
    * - Each stage delays by its stage count and clears on resync. Behind two stages each way
        the collar's queue never overflows and no credit comes back that the engine did not
@@ -1048,7 +1052,7 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_stage``
      - prove (PDR)
      - pass
-     - 4 s
+     - 16 s
      - Other stage counts. The controller reset. The seven-cycle credit round trip.
    * - Isolation is high in the cycle before either internal reset asserts, except at
        power-up, and each internal reset releases before its isolation drops
@@ -1076,7 +1080,7 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_bira``
      - prove (k-induction, depth 3)
      - pass
-     - 22 to 47 s, on a loaded machine
+     - 17 s
      - The search and its verdicts. Other geometries.
    * - With in-field windows, the macro port has one user in every cycle and mode. A
        functional access carries the request's own fields, test ops take the port only in
@@ -1085,7 +1089,7 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_collar`` with windows
      - prove (k-induction, depth 6)
      - pass
-     - 29 s, one job for these three rows
+     - 11 s, one job for these three rows
      - Rows of four words, register stages
    * - Ops reach the macro in queue order. At its credit every op accesses the macro exactly
        when it is an in-range read or write, at its own mapped address, in its direction and
@@ -1110,17 +1114,18 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_collar`` with windows
      - prove (k-induction, depth 6)
      - pass
-     - 30 s
+     - 14 s
      - Slides, whose restores share the bound but are not counted
    * - The steal rule's own bound: a restore, also the first half of a slide, goes at most 2
        cycles without a write, and a full window is back in service within 24 cycles of its
        start (``a_restore_*`` with ``STALL_LIMIT`` 2, ``ol_collar_progress.sby``). The save
        order that this needs holds in every state (``l_span``, ``l_save_top``,
-       ``l_save_alone``, ``l_restore_ready``)
+       ``l_save_alone``, ``l_restore_ready``), and so does the run of live words at every step
+       of the window command at the queue head (``l_live_run``, ``l_kinds``)
      - ``ol_collar`` with windows
      - prove (PDR)
      - undecided, a known issue
-     - time-out at 1800 s
+     - stopped at 300 s, and at 1800 s in ``make formal-long``
      - The saves of an open or slide, which no property times
    * - Every functional read of a word in service returns the last functional write of each
        of its bits, through opens, row opens, slides, closes, the collar's own restore after a
@@ -1129,7 +1134,7 @@ run again after a last change to the harness, four side by side at a similar loa
      - ``ol_collar`` with windows and a macro model
      - prove (PDR)
      - undecided, a known issue
-     - time-out at 1800 s
+     - stopped at 300 s, and at 1800 s in ``make formal-long``
      - Spare I/O changes in service, which the controller never makes. Reads while claimed or
        dirty, which are refused.
    * - During a soft or row repair, the image that holds every slot equals the image kept by the
@@ -1137,17 +1142,18 @@ run again after a last change to the harness, four side by side at a similar loa
        every collar with its repair loaded and for the memory of every row request it chooses an
        entry for (``a_image_same``, ``a_row_pick_same``). Between operations the image of a
        loaded collar is its register (``l_image_register``)
-     - ``ol_repair`` with two collars (``ol_repair_image``)
-     - prove (k-induction, depth 4)
+     - ``ol_repair`` with two collars, their chain stages and the scheduler's view
+       (``ol_repair_image``)
+     - prove (k-induction, depth 6)
      - pass
-     - 139 s and 155 s in two runs on a loaded machine
+     - 56 s
      - More than two memories. The reset sequencer is replaced by its contract, and the
        scheduler, walk and BIRA by the assumptions listed below
    * - Every cover statement of a checker and harness is reached (``*_cover.sby``)
      - all eight, the window harness twice (with and without the macro model)
      - cover (depth 12 to 30)
      - pass
-     - 7 to 131 s, the window harness 292 and 375 s
+     - 3 to 47 s, the window harness 234 and 360 s
      -
 
 Together these cover what random simulation reaches least easily. In-order delivery through
@@ -1172,28 +1178,48 @@ run upwards from the base, so the one word whose data can be in flight is the hi
 open is still at the queue head and no restore can be due (``l_save_alone``). With every live
 word within eight words of the base (``l_span``), a due restore is therefore always ready
 (``l_restore_ready``), no more than 2 cycles pass between restore writes, and a restore takes
-at most 3 cycles per word, 24 for a full window. k-induction at depth 6 does not close on
-these four invariants. Its counterexample starts from a state that no run reaches, a slide
-that comes to the queue head with its step count at 2 while all eight words are live, so an
-inductive set would have to give the live words of every window command at every step. That
-set is not written yet. PDR would find it itself, but in our run of ``make formal JOBS=8`` it
-had not finished within the job's 1800 s, nor in a run of its own of 25 minutes, so the job is
-listed in ``dv/formal/known.list`` and in the known issues. Without the save order the
-bound that k-induction proves is the old one, 3 cycles and 32 for a full window, counted over
-closes and the own restore.
+at most 3 cycles per word, 24 for a full window. The length is stated as the number of cycles
+in which the restore is pending (``a_restore_length``), because a close whose eight words are
+each blocked twice takes exactly 24 cycles. A cover run of the progress harness at depth 48
+reaches it at cycle 35, which showed that an earlier form of the property, which also checked
+the count in the cycle after the last write, could never pass.
 
-The image harness wires ``ol_repair`` to two collars as the top does, with the collar status
-hidden during isolation and the chain controls gated by the controller's isolation. The resets
-and isolation levels are inputs held to the sequencer's contract from the design notes: each
-reset follows a cycle of isolation unless both assert together, isolation that rises alone is
-followed by the reset, and a collar reset lasts at least two cycles. The other inputs are free
-except for what the rest of the controller guarantees: a boot request falls in the cycle after a
-collar reset, BIRA results stand still during their load, and BIRA loads and row repairs name
-memories of the build. A row repair names a memory with a valid image and its repair loaded,
-except in the isolation cycle before a collar reset and the first cycle of the reset, which the
-walk needs to see it. The ``l_*`` invariants carry the induction. The main one states that,
-while a rotation runs undisturbed, the chain holds the captured registers still to come below the
-bits already shifted in. Unlike the other jobs, this one has not been shown to fail on a planted
+k-induction at depth 6 did not close on the four save-order invariants alone. Its
+counterexample started from a state that no run reaches, a slide at the queue head with its
+step count at 2 while all eight words are live. We therefore give the live words of every
+window command at every step (``l_live_run``). They form one run of offsets from the base. An
+open has saved the words below its step, a slide has restored the words below its step and
+then saved up to it, and a close or the collar's own restore takes the run from the bottom.
+Between commands the run is the window last opened (none, all eight words or one row), and a
+model of the window before each queued op (``l_kinds``) tells which. For example, a slide at
+the head at step 2 has offsets 2 to 7 live, and at step 5 offsets 0 to 4 of the new base. These
+invariants hold in the base case to depth 6, and k-induction at depth 6 now stops at
+``l_live_run`` itself, with a counterexample to induction that we have not analysed yet. PDR would find an inductive
+set itself, but it has never finished within the job's 1800 s, so the job is listed in
+``dv/formal/known.list`` and in the known issues. Without the save order the bound that
+k-induction proves is the old one, 3 cycles and 32 for a full window, counted over closes and
+the own restore.
+
+The image harness wires ``ol_repair`` to two collars as the top does. The capture, shift and
+update strobes pass two stages per collar, which clear while the collars are isolated, and each
+collar has its chain input flop and closes its own chain inputs on the controller's isolation.
+The controller sees the repair-loaded flags through the collar's status register and the
+scheduler's view, which is cleared while the collars are isolated and valid ``VIEW_FILL``
+cycles after a controller reset. The resets and isolation levels are inputs held to the
+sequencer's contract from the design notes: each reset follows a cycle of isolation unless both
+assert together, isolation that rises alone is followed by the reset, and a collar reset lasts
+at least two cycles. The other inputs are free except for what the rest of the controller
+guarantees. A boot request rises only in the cycle after the valid view shows a collar without
+its repair, and falls in the cycle after a collar reset. No BIRA load or row repair comes
+before the view is valid, because both follow a run or walk that waits for it. BIRA results
+stand still during their load, and BIRA loads and row repairs name memories of the build. A
+row repair names a memory with a valid image and its repair loaded, except in the isolation
+cycle before a collar reset and the first cycle of the reset, which the walk needs to see it. The ``l_*`` invariants carry the induction. The main one states that,
+while a rotation runs undisturbed, the loop of ``34*N+1`` flops holds the captured registers
+still to come below the bits already shifted in, with the pads of the captured part left open.
+It is written in collar time, on the sequencer step that reaches the collars three cycles after
+the state that sends it, and further invariants tie the strobes in flight, the steps and the
+settle count to that state. Unlike the other jobs, this one has not been shown to fail on a planted
 fault yet. The shortest trace that reaches a repair with loaded collars is about 90 cycles long,
 and bounded checking of a copy that took a row repair's new field into the image during the
 rotation reached cycle 48 before the 1800 s time-out of its job file.
