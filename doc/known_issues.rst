@@ -48,14 +48,18 @@ Weaknesses
        two clock trees' latencies out.
    * - The proved restore bound is looser than the steal rule gives
      - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
-       window, where reasoning over the steal rule gives 2 and 24. The tighter bound needs an
-       invariant on the save order of an open that the window harness does not have yet.
-   * - The window proofs leave out the repair window
-     - The window harness of ``ol_collar`` sends no ``OP_ROW_OPEN``, so the row open of software
-       repair in service is checked in simulation only, by the bound checker and the tests.
-   * - The engine and stage checkers do not run in simulation
-     - Their models are sized for the proof (indices 0 to 3, two stages each way), so they are
-       not bound into the testbenches. The collar, comparator and fail FIFO checkers are.
+       window, over closes (row opens included) and the collar's own restore
+       (``ol_collar_restore``). The steal rule gives 2 and 24, and the job that states them is
+       undecided (see Failing tests).
+   * - The window data is checked in simulation only
+     - Until ``ol_collar_data`` is decided, functional data through windows and repair windows
+       is checked by the testbench against the reference model, and at protocol level by the
+       Murphi models.
+   * - The window proofs cover one small collar
+     - The window harness of ``ol_collar`` has 16 words of 2 bits, one column bit and no
+       register stage, so repair windows over rows of four words, wider words and the stages
+       between controller and collar are checked in simulation only, by the bound checker and
+       the tests.
    * - The functional monitor infers in-field windows from the macro pins
      - A word counts as redirected from a test-side read of it until a functional transfer to it
        next reaches the macro. A collar that kept serving a restored word from its shadow buffer
@@ -132,8 +136,9 @@ Weaknesses
        the cell models' timing blocks off, and none on the routed netlist with its delays.
    * - The repair image proof covers two memories and relies on assumptions
      - ``ol_repair_image`` proves the image rule with two collars. The reset sequencer enters as
-       its contract, and the boot request, BIRA results and row requests as the assumptions of
+       its contract, and the boot request, BIRA loads and row requests as the assumptions of
        the harness, which the scheduler, the walk and ``ol_bira`` are not proved to meet. The
+       scheduler's view is modelled in the harness, not instantiated. The
        proof has not been shown to fail on a planted fault, because bounded checking of the
        90-cycle trace that reaches a repair did not finish.
    * - No sign-off DRC or LVS of the layout
@@ -154,6 +159,29 @@ Failing tests
 -------------
 
 No run of the test list is marked ``known``.
+
+Two formal jobs are listed in ``dv/formal/known.list``, so ``make formal`` reports them apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - State
+   * - ``ol_collar_progress``, the steal rule's restore bound (2 cycles between restore
+       writes, 24 for a full window, slides counted) with the save-order and live-run
+       invariants
+     - Undecided. ``make formal`` stops it at 300 s. PDR did not finish within 1800 s in
+       earlier full runs, nor in a run of its own of 25 minutes. k-induction at depth 6 with
+       the live words of every window command at every step (``l_live_run``, ``l_kinds``)
+       stops at ``l_live_run``, whose counterexample to induction has not been analysed. No
+       counterexample to the bound was found, and a planted steal after three blocked cycles
+       fails it at cycle 8.
+   * - ``ol_collar_data``, every functional read in service returns the last functional write,
+       through windows, repair windows and soft repairs
+     - Undecided. ``make formal`` stops it at 300 s, and PDR ran out of 1800 s in every full
+       run so far. Its cover job reaches a checked read from a spare row
+       after a repair window, and two planted faults (a shadow write without its bit mask, a
+       row open that saves one word fewer) fail it at cycles 8 and 12.
 
 Mutants not yet caught
 ----------------------
