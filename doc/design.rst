@@ -293,8 +293,10 @@ the batch for two cycles after a power commit before ``ST_RECALC``. The assertio
 ``a_fit_cand`` and ``a_fit_power`` check both windows. Between batches the candidates and power
 fields stand still while the previous batch runs, so the second stage costs one cycle per
 production run and one per power commit, not one per batch. For example, March C- on memory 0
-alone takes 40,984 cycles from the start command to the done interrupt, one more than with a
-single stage (``make test``, ``offline_cm_time``). On the netlist of ``make synth`` at the slow
+alone took 40,984 cycles from the start command to the done interrupt with this fit and the
+collar controls still unregistered, one more than with a single stage. The registered collar
+interface took that cycle back, and the release measures 40,983 (``make test``,
+``offline_cm_time``). On the netlist of ``make synth`` at the slow
 corner, the longest path into the fit runs from the scheduler state through the candidate choice
 and the first two adder levels and arrives after 8.5 ns of the 15.6 ns period (6.85 ns of slack),
 and the second stage arrives after 6.0 ns. The single-stage fit needed about 14 ns.

@@ -307,8 +307,8 @@ every control, status bit and chain strobe between the controller and a collar p
 flops. It worked concrete cases cycle by cycle through the plan and the latencies of the RTL as it
 was before the change, and added the cases CI-1 to CI-6. CI-7 comes from a failing run of the
 test list on the changed RTL. The collar interface tests then found CI-8 and CI-9, two faults that
-were already in the RTL before the change. The soak found CI-10. ``R`` and ``S`` are the request and return stages of the
-memory, and memory 0 of the default build has two of each.
+were already in the RTL before the change. The soak found CI-10. ``R`` and ``S`` are the request
+and return stages of the memory, and memory 0 of the default build has two of each.
 
 .. list-table::
    :header-rows: 1

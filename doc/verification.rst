@@ -1474,14 +1474,11 @@ are in the list again.
 Results
 ~~~~~~~
 
-``make coverage`` with ``JOBS=3`` ran the 36 runs of the list on this tree, and every run passed.
-The machine was shared at a load average of 60 to 110 on eight cores. The top-level build took
-1,809 s, the chain 1,188 s and the unit testbenches 228 to 468 s, in parallel. The runs took
-923 s of wall-clock time and 788 s of CPU in all, the longest being
-``infield_soft_repair_exhausted`` (215 s). The chain was built and its four runs made after the
-others, once ``ol_mem_model`` was kept out of line, and ``bira_random_short`` likewise, in the
-same build folder. The figures below are from the merge of all 36 runs, with every instance
-folded together and no exclusion listed.
+``make coverage`` ran as the last step of ``.ci/run`` on the release tree, in a fresh clone on an
+eight-core machine, and every one of its 57 runs passed. The top-level build took 362 s and the
+runs 453 s of wall-clock time (1,761 s of CPU). The figures below are from the
+merge of all runs, with every instance folded together and the exclusions of
+``dv/coverage/exclusions.tsv`` applied.
 
 .. list-table::
    :header-rows: 1
@@ -1490,11 +1487,11 @@ folded together and no exclusion listed.
      - Lines
      - Branches
    * - ``rtl/ol_apb.sv``
-     - 152 of 154 (98.7%)
-     - 49 of 50 (98.0%)
+     - 155 of 155 (100.0%)
+     - 51 of 52 (98.1%)
    * - ``rtl/ol_apb_cfg.sv``
      - 21 of 21 (100.0%)
-     - 28 of 30 (93.3%)
+     - 30 of 30 (100.0%)
    * - ``rtl/ol_apb_view.sv``
      - 19 of 19 (100.0%)
      - 6 of 6 (100.0%)
@@ -1502,32 +1499,32 @@ folded together and no exclusion listed.
      - 114 of 115 (99.1%)
      - 42 of 42 (100.0%)
    * - ``rtl/ol_collar.sv``
-     - 141 of 141 (100.0%)
-     - 56 of 58 (96.6%)
+     - 144 of 144 (100.0%)
+     - 65 of 66 (98.5%)
    * - ``rtl/ol_collar_window.sv``
      - 55 of 55 (100.0%)
      - 32 of 32 (100.0%)
    * - ``rtl/ol_diag.sv``
-     - 23 of 23 (100.0%)
-     - 10 of 10 (100.0%)
+     - 31 of 31 (100.0%)
+     - 12 of 12 (100.0%)
    * - ``rtl/ol_fifo.sv``
      - 13 of 13 (100.0%)
      - 8 of 8 (100.0%)
    * - ``rtl/ol_march.sv``
-     - 114 of 123 (92.7%)
-     - 56 of 58 (96.6%)
+     - 114 of 114 (100.0%)
+     - 56 of 56 (100.0%)
    * - ``rtl/ol_mbist.sv``
-     - 19 of 19 (100.0%)
-     - 10 of 10 (100.0%)
+     - 7 of 7 (100.0%)
+     - 8 of 8 (100.0%)
    * - ``rtl/ol_online.sv``
-     - 116 of 152 (76.3%)
-     - 54 of 92 (58.7%)
+     - 133 of 139 (95.7%)
+     - 76 of 88 (86.4%)
    * - ``rtl/ol_pkg.sv``
-     - 30 of 30 (100.0%)
+     - 34 of 34 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_repair.sv``
-     - 168 of 190 (88.4%)
-     - 66 of 72 (91.7%)
+     - 185 of 202 (91.6%)
+     - 77 of 84 (91.7%)
    * - ``rtl/ol_resp.sv``
      - 17 of 17 (100.0%)
      - 10 of 10 (100.0%)
@@ -1535,26 +1532,26 @@ folded together and no exclusion listed.
      - 23 of 23 (100.0%)
      - 13 of 14 (92.9%)
    * - ``rtl/ol_rst_ctrl.sv``
-     - 20 of 22 (90.9%)
+     - 22 of 22 (100.0%)
      - 10 of 10 (100.0%)
    * - ``rtl/ol_rst_sync.sv``
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_sched.sv``
-     - 112 of 117 (95.7%)
-     - 55 of 64 (85.9%)
+     - 116 of 117 (99.1%)
+     - 61 of 64 (95.3%)
    * - ``rtl/ol_sched_collars.sv``
-     - 44 of 44 (100.0%)
-     - 10 of 10 (100.0%)
+     - 74 of 74 (100.0%)
+     - 30 of 30 (100.0%)
    * - ``rtl/ol_sched_fit.sv``
-     - 17 of 17 (100.0%)
-     - 10 of 10 (100.0%)
+     - 24 of 24 (100.0%)
+     - 14 of 14 (100.0%)
    * - ``rtl/ol_sched_requests.sv``
-     - 15 of 17 (88.2%)
-     - 9 of 10 (90.0%)
+     - 11 of 11 (100.0%)
+     - 11 of 12 (91.7%)
    * - ``rtl/ol_sched_results.sv``
      - 14 of 14 (100.0%)
-     - 23 of 26 (88.5%)
+     - 26 of 26 (100.0%)
    * - ``rtl/ol_stage.sv``
      - 10 of 10 (100.0%)
      - 2 of 2 (100.0%)
@@ -1562,14 +1559,20 @@ folded together and no exclusion listed.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_tap.sv``
-     - 78 of 85 (91.8%)
-     - 48 of 60 (80.0%)
+     - 84 of 84 (100.0%)
+     - 60 of 60 (100.0%)
    * - total
-     - 1343 of 1437 (93.5%)
-     - 622 of 698 (89.1%)
+     - 1,428 of 1,453 (98.3%)
+     - 714 of 740 (96.5%)
 
-The runs hit 46 of the 75 cover points. The full list is at the end of
-``build/coverage/report.txt``.
+Every file but ``rtl/ol_online.sv`` reaches 90% of lines and of branches. That file reaches
+95.7% of its lines and 86.4% of its branches, so the target is missed there and listed in the
+known issues. The runs hit 70 of the 83 cover points. The missed ones are ``c_pop_empty`` of
+``ol_diag``, ``c_inject_held`` of ``ol_march``, ``c_exhausted`` of ``ol_repair`` and
+``c_queue_full`` of ``ol_resp`` in the RTL, and nine cover statements of the bound checkers of
+the fail FIFO (``c_late_pop``, ``c_push_pop_nearly_full``, ``c_retention_head``), the engine
+(``c_down``, ``c_four_slots``, ``c_injected_idle``, ``c_mask_shrunk``) and the comparator
+(``c_full``, ``c_tracked_late``). The full list is at the end of ``build/coverage/report.txt``.
 
 Mutants
 -------
@@ -2239,7 +2242,7 @@ fixed.
      - ``infield_cm_time`` with soft repair on, fault-free and with ``sa1`` (one repaired row and
        one rerun). Within 220,000 cycles and a wait of four. The runs print ``MEASURED
        infield_cm_soft_cycles=N max_wait=W repaired_rows=R``.
-     - passing (fault-free 191,744 at 1 and 191,417 at 16, one row 192,629 and 192,387, longest
+     - passing (fault-free 191,744 at 1 and 191,417 at 16, one row 192,626 and 192,383, longest
        wait 2)
    * - ``infield_soft_repair_column_time``
      - 1, 16
@@ -2593,6 +2596,7 @@ fixed.
        service, and the done interrupt comes either way. In the last run of the list the abort
        right behind the start met the batch before its claim, and the later ones after it.
      - passing
+
 Soak
 ~~~~
 
@@ -2712,6 +2716,12 @@ Before the run below the soak failed on these, each fixed or reduced to a direct
   with retention faults stalled long enough for a cell to decay outside a pause. Soft repairs
   of a failing random program moved rows that traffic used onto a faulty spare. A cut by
   ``mem_rst_ni`` met a start that was still pending, which then ran after the boot load.
+
+``make soak SEEDS=200`` with ``JOBS=4`` was run again on the RTL of commit ``c45be8a``, which
+the release keeps, with the fixes listed below in place. All 400 runs passed, seeds 1 to 200 in
+both builds.
+
+The first run of ``make soak SEEDS=200``, described next, was made on an earlier tree.
 
 ``make soak SEEDS=200`` with ``JOBS=4`` ran seeds 1 to 200 in both builds, 400 runs in 54
 minutes of wall-clock time on a shared machine (one seed took 5.5 s in the one-memory build and
