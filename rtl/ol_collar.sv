@@ -633,7 +633,7 @@ module ol_collar
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_q <= '{mode: CM_SERVICE, test_idle: 1'b1, default: '0};
+      stat_q <= COLLAR_STAT_RESET;
     end else begin
       stat_q <= stat_d;
     end

@@ -250,6 +250,9 @@ package ol_pkg;
     logic refused;
   } collar_stat_t;
 
+  // Status of a collar just out of reset, also the scheduler's view before it has heard one
+  localparam collar_stat_t COLLAR_STAT_RESET = '{mode: CM_SERVICE, test_idle: 1'b1, default: '0};
+
   // Repair register image, also one chain segment
   typedef struct packed {
     logic io_en;

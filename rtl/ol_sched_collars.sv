@@ -48,7 +48,6 @@ module ol_sched_collars
   localparam int unsigned RESYNC_W = $clog2(RESYNC_CYCLES + 1);
   localparam int unsigned VIEW_W = $clog2(VIEW_FILL + 1);
   localparam int unsigned SETTLE_W = $clog2(2 * MAX_STAGES + 4);
-  localparam collar_stat_t STAT_RESET = '{mode: CM_SERVICE, test_idle: 1'b1, default: '0};
 
   // Cycles after the one a control is sent in, until the view shows its effect
   function automatic logic [SETTLE_W-1:0] settle_cycles(input int unsigned mem);
@@ -64,7 +63,7 @@ module ol_sched_collars
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      view_q <= {MAX_MEMS{STAT_RESET}};
+      view_q <= {MAX_MEMS{COLLAR_STAT_RESET}};
       view_wait_q <= VIEW_W'(VIEW_FILL);
     end else begin
       for (int unsigned mem = 0; mem < MAX_MEMS; mem++) begin
