@@ -43,13 +43,16 @@ What was run for the release
      - Result
    * - ``.ci/run`` (``make ci``: lint, test, elab, formal, mutants and coverage), from a clean
        clone with an empty home folder
-     - the release tree as merged, commit ``15b25d6``
+     - the release tree as merged, commit ``15b25d6``, before the status reset constant moved
+       into the package (after the move, lint, elab, three collar and repair proofs and ten
+       tests were run, and passed)
      - passed in 31 min 28 s: lint and elab at both builds, model self-test, 334 simulation runs
        with none failing, 19 of 21 formal jobs passed and the 2 listed jobs stopped undecided at
        300 s, mutants 28 killed, 1 proved equivalent and 2 waived, coverage 98.3% of lines and
        96.5% of branches (``rtl/ol_online.sv`` at 86.4% of branches, listed)
    * - ``make synth``, sixteen memories
-     - RTL of commit ``c45be8a``, which the release keeps unchanged
+     - RTL of commit ``c45be8a``, from which the release differs only by the collar's status
+       reset value, moved into the package as a named constant
      - met at 64 MHz, +1.07 ns by static timing and +0.03 ns by the synthesis's estimate of the
        layout
    * - ``make pnr``, two memories

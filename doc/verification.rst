@@ -2717,8 +2717,9 @@ Before the run below the soak failed on these, each fixed or reduced to a direct
   of a failing random program moved rows that traffic used onto a faulty spare. A cut by
   ``mem_rst_ni`` met a start that was still pending, which then ran after the boot load.
 
-``make soak SEEDS=200`` with ``JOBS=4`` was run again on the RTL of commit ``c45be8a``, which
-the release keeps, with the fixes listed below in place. All 400 runs passed, seeds 1 to 200 in
+``make soak SEEDS=200`` with ``JOBS=4`` was run again on the RTL of commit ``c45be8a`` (the
+release RTL but for the collar's status reset value, since moved into the package unchanged),
+with the fixes listed below in place. All 400 runs passed, seeds 1 to 200 in
 both builds.
 
 The first run of ``make soak SEEDS=200``, described next, was made on an earlier tree.
