@@ -81,9 +81,11 @@ JOBS := $(shell nproc)
 
 include tools/tools.mk
 
+# Fault lists that tests write at run time go to the run's own folder under BUILD
 RUNNER = $(PYTHON) dv/tests/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-  --configs '$(CONFIGS)' --build '$(SIM_BUILD)' --run '$(SIM_RUN)' \
-  --units $(UNIT_DIR) --bench $(CHAIN_F) --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)'
+  --configs '$(CONFIGS)' --build '$(SIM_BUILD)' --run '$(SIM_RUN) +scratch={work}' \
+  --units $(UNIT_DIR) --bench $(CHAIN_F) --unit-build '$(UNIT_BUILD)' \
+  --unit-run '$(UNIT_RUN) +scratch={work}'
 
 LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))

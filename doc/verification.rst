@@ -1690,6 +1690,11 @@ model alike. At start the testbench takes every register address from the model 
 name and checks its own field constants against what the model exposes: the March C- and
 retention words and the fuse record layout.
 
+Tests that write a fault list at run time (random fail maps, stuck cells placed by the test, the
+soak's lists) write it into the folder that ``+scratch=DIR`` names. The test runner and the
+coverage script pass the run's own folder under ``BUILD``, for example ``build/test/c16``, and a
+test that needs the folder and is not given one fails.
+
 Expected results come from the reference model or from the testbench's own records, never from
 the design. For each batch that the budget rule gives, the testbench calls ``olm_run`` and
 takes the verdicts, first-fail records, fail log and signatures from it. The batch plan, the
@@ -1904,8 +1909,7 @@ fixed.
    * - ``bira_runs_random``
      - 1, 16
      - Twelve fail maps per seed on memory 0 (six in the 16-memory build), each a list of stuck-at
-       cells written to a fault list at run time (in ``build/`` unless ``+scratch=DIR`` names
-       another folder). The first map has rows 7 and 40 failing on four distinct bits, one per word,
+       cells written to a fault list at run time. The first map has rows 7 and 40 failing on four distinct bits, one per word,
        and row 90 failing on bit 5. The others come in turn from six classes: single cells, words
        with several failing bits, rows failing on a different bit in each word, partial I/O columns,
        9 to 14 fails in distinct rows on distinct bits, and mixtures. Every map gets a BIRA run
@@ -2667,7 +2671,8 @@ spare has none either. When the model's walk of that member takes a soft repair,
 one of the kinds refused at the write, because the soft repair and the request would race for
 the free entry.
 
-Fault lists are written at run time to ``build/soak_<build>_<seed>_<round>.faults``. A list puts
+Fault lists are written at run time to ``soak_<build>_<seed>_<round>.faults`` in the run's folder.
+A list puts
 one to three faults on about half of the eligible memories, each on words of its own. Array
 cells take every kind, and spare-row and spare I/O cells take stuck-at faults (see the known
 issues for why). The second word of a coupling or decoder fault

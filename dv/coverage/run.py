@@ -108,9 +108,10 @@ def simulate(run, args):
     start = "0" if run["config"].isdigit() or run["config"] in benches else "2"
     command = [os.path.abspath(os.path.join(args.out, f"c{run['config']}", "sim")),
                f"+test={run['test']}", f"+seed={run['seed']}", f"+verilator+rand+reset+{start}",
-               f"+verilator+seed+{run['seed']}",
+               f"+verilator+seed+{run['seed']}", f"+scratch={os.path.abspath(work)}",
                f"+verilator+coverage+file+{os.path.abspath(os.path.join(work, 'coverage.dat'))}"]
-    # Tests open fault lists by paths from the top of the tree, so they run there.
+    # Tests open the case files by paths from the top of the tree, so they run there, and write
+    # their own fault lists into the run's folder.
     problem, seconds = execute(command, log_path, None, args.timeout)
     if problem is None:
         with open(log_path, errors="replace") as log:

@@ -169,7 +169,6 @@ task automatic test_bira_runs_random();
   int m;
   int maps;
   int words[$];
-  string scratch;
   string path;
   int tried[NUM_MAP_CLASSES];
   int repairable_maps[NUM_MAP_CLASSES];
@@ -179,8 +178,7 @@ task automatic test_bira_runs_random();
   // the sixteen-memory build simulates about three times slower, so it takes fewer maps
   m = 0;
   maps = (NUM_MEMS > 1) ? 6 : 12;
-  if (!$value$plusargs("scratch=%s", scratch)) scratch = "build";
-  path = $sformatf("%s/bira_runs_random_m%0d_s%0d.faults", scratch, NUM_MEMS, test_seed);
+  path = scratch_file($sformatf("bira_runs_random_m%0d_s%0d.faults", NUM_MEMS, test_seed));
   foreach (tried[c]) begin
     tried[c] = 0;
     repairable_maps[c] = 0;

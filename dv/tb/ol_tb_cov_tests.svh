@@ -375,9 +375,7 @@ endtask
 
 function automatic string scratch_path(string name);
   /*verilator no_inline_task*/
-  string scratch;
-  if (!$value$plusargs("scratch=%s", scratch)) scratch = "build";
-  return $sformatf("%s/%s_m%0d_s%0d.faults", scratch, name, NUM_MEMS, test_seed);
+  return scratch_file($sformatf("%s_m%0d_s%0d.faults", name, NUM_MEMS, test_seed));
 endfunction
 
 // Walk under way for delay cycles

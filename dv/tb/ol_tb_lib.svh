@@ -377,6 +377,19 @@ function automatic bit [31:0] fuse_w1(tb_repair_t rep);
 endfunction
 
 // Faults and contents
+
+// Fault lists written at run time go to the folder that +scratch= names, which the test runner
+// and the coverage script set to the run's own build folder
+function automatic string scratch_file(string name);
+  /*verilator no_inline_task*/
+  string folder;
+  if (!$value$plusargs("scratch=%s", folder)) begin
+    tb_fail({"no +scratch= folder for the fault list ", name});
+    folder = ".";
+  end
+  return {folder, "/", name};
+endfunction
+
 task automatic load_faults(string path);
   /*verilator no_inline_task*/
   if (olm_load_faults(path) < 0) tb_fail($sformatf("model refused the fault list %s", path));

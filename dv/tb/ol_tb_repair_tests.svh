@@ -476,11 +476,9 @@ endtask
 // One stuck-at cell in each of the given words, written to a fault list at run time
 task automatic load_stuck_cells(int m, int addrs[$], string tag);
   /*verilator no_inline_task*/
-  string scratch;
   string path;
   int file;
-  if (!$value$plusargs("scratch=%s", scratch)) scratch = "build";
-  path = $sformatf("%s/%s_m%0d_n%0d_s%0d.faults", scratch, tag, m, NUM_MEMS, test_seed);
+  path = scratch_file($sformatf("%s_m%0d_n%0d_s%0d.faults", tag, m, NUM_MEMS, test_seed));
   file = $fopen(path, "w");
   if (file == 0) begin
     tb_fail($sformatf("cannot write the fault list %s", path));
@@ -1868,12 +1866,10 @@ endtask
 // One stuck cell in every fourth row, as many as a fault list takes: both spares go in the first
 // rows and every later failing window finds no free entry
 task automatic test_infield_soft_repair_column_time();
-  string scratch;
   string path;
   int file;
   soft_bring_up(0, "", 1'b1);
-  if (!$value$plusargs("scratch=%s", scratch)) scratch = "build";
-  path = $sformatf("%s/soft_column_m%0d_s%0d.faults", scratch, NUM_MEMS, test_seed);
+  path = scratch_file($sformatf("soft_column_m%0d_s%0d.faults", NUM_MEMS, test_seed));
   file = $fopen(path, "w");
   if (file == 0) begin
     tb_fail($sformatf("cannot write the fault list %s", path));

@@ -1021,7 +1021,8 @@ task automatic test_soak();
     int action;
     int cut;
     if (soak_round == 0 || chance(0.5)) begin
-      soak_faults($sformatf("build/soak_%0d_%0d_%0d.faults", NUM_MEMS, test_seed, soak_round));
+      soak_faults(scratch_file($sformatf("soak_%0d_%0d_%0d.faults", NUM_MEMS, test_seed,
+                                             soak_round)));
       soak_resync();
     end
     if (chance(0.2)) soak_idle_sw_repair();
@@ -1227,8 +1228,12 @@ task automatic test_log_start_clears_fifo();
   m = small_mem();
   soak_fuse_repair[m] = '{default: 0};
   bring_up();
-  path = $sformatf("build/log_start_clears_fifo_%0d_%0d.faults", NUM_MEMS, test_seed);
+  path = scratch_file($sformatf("log_start_clears_fifo_%0d_%0d.faults", NUM_MEMS, test_seed));
   file = $fopen(path, "w");
+  if (file == 0) begin
+    tb_fail($sformatf("cannot write the fault list %s", path));
+    return;
+  end
   for (int i = 0; i < 32; i++)
     $fdisplay(file, "%0d sa%0d 0x%0h.%0d", m, i % 2, 8 * i + 3, (3 * i) % mem_width(m));
   $fclose(file);

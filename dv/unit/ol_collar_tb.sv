@@ -1129,7 +1129,8 @@ module ol_collar_tb;
     int unsigned rows;
     rows = (last_base + WIN_WORDS) >> col_bits;
     if (!$value$plusargs("scratch=%s", scratch)) begin
-      scratch = "build";
+      fail("no +scratch= folder for the fault list");
+      scratch = ".";
     end
     path = $sformatf("%s/collar_soft_walk_%s_s%0d.faults", scratch, DUT_NAMES[dut_sel], seed);
     file = $fopen(path, "w");
