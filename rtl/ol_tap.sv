@@ -9,7 +9,10 @@
 
 module ol_tap
   import ol_pkg::*;
-(
+#(
+    parameter logic [11:0] PART    = IDCODE_PART,
+    parameter logic [ 3:0] VERSION = IDCODE_VERSION
+) (
     input  logic            tck_i,
     input  logic            trst_ni,
     input  logic            tms_i,
@@ -165,7 +168,7 @@ module ol_tap
   capture_word_t                   capture;
   access_word_t                    update_word;
 
-  assign idcode = {IDCODE_VERSION, IDCODE_PART, 2'b00, strap_i, JEDEC_MANUF, 1'b1};
+  assign idcode = {VERSION, PART, 2'b00, strap_i, JEDEC_MANUF, 1'b1};
   assign update_word = access_word_t'(dr_q);
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
