@@ -272,7 +272,7 @@ module ol_lbist
   ol_lbist_misr u_misr (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .step_i     (dp_ctrl.edge && !ext_active),
+      .step_i     (dp_ctrl.active && !ext_active),
       .clear_i    (dp_ctrl.clear),
       .lane_i     (lane_word),
       .sig_valid_o(sig_valid),

@@ -137,7 +137,7 @@ package ol_lbist_pkg;
 
   // Self-test datapath controls for the cycle that ends in a datapath edge
   typedef struct packed {
-    logic edge;
+    logic active;
     logic clear;
     logic seed;
     logic shift;
