@@ -240,6 +240,7 @@ module ol_lbist
       .dp_clk_i     (dp_clk),
       .rst_ni       (rst_n),
       .ext_i        (ext_active),
+      .length_i     (cfg.length),
       .dp_ctrl_i    (dp_ctrl),
       .seed_i       (seed),
       .channel_i    (channel_in_i),
