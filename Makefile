@@ -71,6 +71,20 @@ GATE_SHELL = syn/ol_mbist_gate.sv
 GATE_RESET_TB = syn/ol_mbist_reset_tb.sv
 STDCELL_MODELS = $(PDK_STDCELL)/verilog/sg13g2_udp.v $(PDK_STDCELL)/verilog/sg13g2_stdcell.v
 
+# logic BIST, at its defaults and at the two ends of its range
+LBIST_TOP = ol_lbist
+LBIST_CONFIGS = 64x4 32x1 128x8
+LBIST_RTL_F = rtl/ol_lbist.f
+LBIST_TB_F = dv/tb/lbist/tb_lbist.f
+LBIST_TB_C = $(wildcard dv/tb/lbist/*.c)
+LBIST_MODEL_C = dv/model/ol_lbist_model.c
+LBIST_TEST_LIST = dv/tests/lbist_tests.list
+# Builds outside the parameter ranges, which elaboration must refuse with these messages
+LBIST_REFUSED_CHAINS = -G CHAINS=48 -G CHANNELS=4
+LBIST_REFUSED_CHAINS_MESSAGE = ol_lbist: CHAINS must be 32, 64 or 128
+LBIST_REFUSED_CHANNELS = -G CHAINS=64 -G CHANNELS=3
+LBIST_REFUSED_CHANNELS_MESSAGE = ol_lbist: CHANNELS must be 1, 2, 4 or 8 and divide CHAINS
+
 BUILD = build
 SYNTH_OUT = $(BUILD)/synth
 PNR_OUT = $(BUILD)/pnr
@@ -87,21 +101,31 @@ RUNNER = $(PYTHON) dv/tests/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --units $(UNIT_DIR) --bench $(CHAIN_F) --unit-build '$(UNIT_BUILD)' \
   --unit-run '$(UNIT_RUN) +scratch={work}'
 
+LBIST_RUNNER = $(PYTHON) dv/tests/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+  --configs '$(LBIST_CONFIGS)' --build '$(LBIST_SIM_BUILD)' --run '$(LBIST_SIM_RUN)' \
+  --units $(UNIT_DIR) --unit-build '$(UNIT_BUILD)' --unit-run '$(UNIT_RUN)'
+
 LINT_RUNS = $(addprefix lint-,$(CONFIGS))
 ELAB_RUNS = $(addprefix elab-,$(CONFIGS))
+LBIST_LINT_RUNS = $(addprefix lbist-lint-,$(LBIST_CONFIGS))
+LBIST_ELAB_RUNS = $(addprefix lbist-elab-,$(LBIST_CONFIGS))
 MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 
 .PHONY: help ci lint test soak model-selftest elab coverage mutants model formal formal-long synth pnr
 .PHONY: check-tools
 .PHONY: tool-versions lint-refused
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
+.PHONY: lbist-lint lbist-lint-refused lbist-test lbist-model-selftest lbist-elab
+.PHONY: $(LBIST_LINT_RUNS) $(LBIST_ELAB_RUNS)
 
 help:
 	@echo "make ci        lint, test, elab, formal, mutants and coverage, as CI runs them"
-	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS), and an illegal build refused"
-	@echo "make test      the test list on the simulator, logs in $(BUILD)/test"
+	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS), and an illegal build refused,"
+	@echo "               then the same for ol_lbist (make lbist-lint) at CHAINSxCHANNELS = $(LBIST_CONFIGS)"
+	@echo "make test      the test lists on the simulator, logs in $(BUILD)/test and $(BUILD)/lbist-test"
+	@echo "               (make lbist-test runs the ol_lbist part alone)"
 	@echo "make soak      SEEDS=N seeds of soak per configuration from SOAK_FIRST, logs in $(BUILD)/soak"
-	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net, both blocks"
 	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
 	@echo "make mutants   the enabled rows of $(MUTANT_TABLE)"
 	@echo "make model     the Murphi models in dv/murphi"
@@ -114,7 +138,7 @@ help:
 ci: lint test elab formal mutants coverage
 
 # lint
-lint: $(LINT_RUNS) lint-refused
+lint: $(LINT_RUNS) lint-refused lbist-lint
 
 $(LINT_RUNS): lint-%:
 	@echo "lint NUM_MEMS=$*"
@@ -135,6 +159,7 @@ lint-refused:
 # simulation
 test: model-selftest
 	$(RUNNER) --rtl $(RTL_F) --out $(BUILD)/test $(TEST_LIST)
+	@$(MAKE) --no-print-directory lbist-test
 
 # The soak's seeds go through the runner as a list of their own, so a seed passes or fails as
 # it does in the test list.
@@ -155,11 +180,50 @@ model-selftest:
 	$(BUILD)/model/ol_model_test dv/tests/cases
 
 # synthesis lint
-elab: $(ELAB_RUNS)
+elab: $(ELAB_RUNS) lbist-elab
 
 $(ELAB_RUNS): elab-%:
 	@echo "elab NUM_MEMS=$*"
 	$(SYNTH_LINT) -G NUM_MEMS=$*
+
+# logic BIST: lint, the model's self-test, the test list and synthesis lint
+lbist-lint: $(LBIST_LINT_RUNS) lbist-lint-refused
+
+$(LBIST_LINT_RUNS): lbist-lint-%:
+	@echo "lint $(LBIST_TOP) $*"
+	$(VERILATOR) --lint-only -Wall --top-module $(LBIST_TOP) \
+	  -GCHAINS=$(word 1,$(subst x, ,$*)) -GCHANNELS=$(word 2,$(subst x, ,$*)) $(LINT_WAIVERS) -F $(LBIST_RTL_F)
+	$(SLANG) --quiet -Werror --top $(LBIST_TOP) \
+	  -G CHAINS=$(word 1,$(subst x, ,$*)) -G CHANNELS=$(word 2,$(subst x, ,$*)) -F $(LBIST_RTL_F)
+
+lbist-lint-refused:
+	@command -v $(SLANG) >/dev/null || { echo "$(SLANG) is not on PATH"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@for case in chains channels; do \
+	  if [ $$case = chains ]; then params='$(LBIST_REFUSED_CHAINS)'; message='$(LBIST_REFUSED_CHAINS_MESSAGE)'; \
+	  else params='$(LBIST_REFUSED_CHANNELS)'; message='$(LBIST_REFUSED_CHANNELS_MESSAGE)'; fi; \
+	  echo "lint $(LBIST_TOP) $$params, to be refused"; \
+	  if $(SLANG) --quiet --top $(LBIST_TOP) $$params -F $(LBIST_RTL_F) > $(BUILD)/lint/lbist_$$case.log 2>&1; then \
+	    echo "the illegal build elaborated"; exit 1; \
+	  fi; \
+	  grep -qF "$$message" $(BUILD)/lint/lbist_$$case.log || \
+	    { echo "the illegal build was refused without \"$$message\""; tail -n 5 $(BUILD)/lint/lbist_$$case.log; exit 1; }; \
+	done
+
+lbist-model-selftest:
+	@mkdir -p $(BUILD)/model
+	$(CC) -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD)/model/ol_lbist_model_test \
+	  dv/model/ol_lbist_model_test.c $(LBIST_MODEL_C)
+	$(BUILD)/model/ol_lbist_model_test
+
+lbist-test: lbist-model-selftest
+	$(LBIST_RUNNER) --rtl $(LBIST_RTL_F) --out $(BUILD)/lbist-test $(LBIST_TEST_LIST)
+
+lbist-elab: $(LBIST_ELAB_RUNS)
+
+$(LBIST_ELAB_RUNS): lbist-elab-%:
+	@echo "elab $(LBIST_TOP) $*"
+	$(LBIST_SYNTH_LINT) -G CHAINS=$(word 1,$(subst x, ,$*)) -G CHANNELS=$(word 2,$(subst x, ,$*))
 
 # coverage
 # One Verilator build per configuration serves every test of the list. The testbench keeps its

@@ -1,15 +1,19 @@
 #!/usr/bin/env python3
 """Run the test list on the simulator in parallel and report each run.
 
-A line of the list reads NAME CONFIG SEED [known REASON], where CONFIG is the
-NUM_MEMS of the top-level build or the name of another testbench, and `known`
-marks a listed known issue, whose result is reported apart and does not fail
-the suite. Text after # is a comment. Another testbench is a unit testbench
+A line of the list reads NAME CONFIG SEED [known REASON | expect-error TEXT],
+where CONFIG is one of the top-level configurations given with --configs (the
+NUM_MEMS of ol_mbist, or CHAINSxCHANNELS of ol_lbist) or the name of another
+testbench. `known` marks a listed known issue, whose result is reported apart
+and does not fail the suite. `expect-error` marks a run that must end in an
+error whose line contains TEXT, such as an assertion that the test provokes on
+purpose. Text after # is a comment. Another testbench is a unit testbench
 (NAME.f in the units folder) or one given with --bench, such as the chain of
 four instances. Its top module carries the name of its file list.
 
 The build and run commands come from the Makefile as templates in which
-{rtl}, {config}, {list}, {test}, {seed} and {work} are filled in, one pair
+{rtl}, {config}, {chains}, {channels}, {list}, {test}, {seed} and {work} are
+filled in, one pair
 for the top-level testbench and one for the other testbenches, where {list}
 is the other testbench's file list. The build command runs once per
 configuration, and a configuration that does not build starts no run. Exit
@@ -64,18 +68,31 @@ def parse_list(path, configs, benches):
                           " nor a testbench of its own")
         if not seed.isdigit():
             errors.append(f"{where}: seed {seed} is not a number")
-        if rest and (rest[0] != "known" or len(rest) < 2):
-            errors.append(f"{where}: only `known REASON` may follow the seed")
+        if rest and (rest[0] not in ("known", "expect-error") or len(rest) < 2):
+            errors.append(f"{where}: only `known REASON` or `expect-error TEXT` may follow the seed")
         if (name, config, seed) in seen:
             errors.append(f"{where}: {name} {config} {seed} is listed twice")
         seen.add((name, config, seed))
+        mark = rest[0] if rest else None
         runs.append({"test": name, "config": config, "seed": seed,
-                     "known": " ".join(rest[1:]) if rest else None})
+                     "known": " ".join(rest[1:]) if mark == "known" else None,
+                     "expect": " ".join(rest[1:]) if mark == "expect-error" else None})
     return runs, errors
 
 
+SHAPE = re.compile(r"(\d+)x(\d+)")
+
+
 def config_name(config):
-    return f"NUM_MEMS={config}" if config.isdigit() else config
+    if config.isdigit():
+        return f"NUM_MEMS={config}"
+    shape = SHAPE.fullmatch(config)
+    return f"CHAINS={shape.group(1)} CHANNELS={shape.group(2)}" if shape else config
+
+
+def config_fields(config):
+    shape = SHAPE.fullmatch(config)
+    return {"chains": shape.group(1), "channels": shape.group(2)} if shape else {}
 
 
 def fill(template, fields):
@@ -119,8 +136,27 @@ def judge(run, timeout):
             problem = next(line for line in lines if FAIL_LINE.match(line)).strip()
         elif not any(PASS_LINE.match(line) for line in lines):
             problem = "no TEST PASSED line"
+    if run["expect"] is not None:
+        problem = expected_error(problem, run["log"], run["expect"])
     run["problem"], run["seconds"] = problem, seconds
     return run
+
+
+def expected_error(problem, log_path, text):
+    """A run marked expect-error passes only if it failed and its first error names TEXT."""
+    if problem is None:
+        return f"passed, but an error naming {text} was expected"
+    if problem.startswith(("timed out", "killed", "could not start", "log is missing")):
+        return problem
+    try:
+        with open(log_path, errors="replace") as log:
+            errors = [line for line in log.read().splitlines()[1:] if FAIL_LINE.match(line)]
+    except OSError:
+        return "log is missing"
+    if errors and text in errors[0]:
+        return None
+    first = errors[0].strip() if errors else problem
+    return f"expected an error naming {text}, got: {first}"
 
 
 def main():
@@ -161,7 +197,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     rtl = os.path.abspath(args.rtl)
     configs = sorted({run["config"] for run in runs})
-    unit_configs = {config for config in configs if not config.isdigit()}
+    unit_configs = {config for config in configs if config not in args.configs.split()}
     if unit_configs and not (args.unit_build and args.unit_run):
         print("unit testbenches are listed but no unit build and run commands were given",
               file=sys.stderr)
@@ -174,7 +210,7 @@ def main():
             os.makedirs(work, exist_ok=True)
             template = args.unit_build if config in unit_configs else args.build
             command = fill(template, {"rtl": rtl, "config": config, "work": work,
-                                      "list": benches.get(config, "")})
+                                      "list": benches.get(config, ""), **config_fields(config)})
             builds[config] = pool.submit(execute, command, os.path.join(work, "build.log"), args.timeout)
         for config, build in builds.items():
             problem, _ = build.result()
@@ -186,7 +222,8 @@ def main():
         work = os.path.join(args.out, f"c{run['config']}")
         template = args.unit_run if run["config"] in unit_configs else args.run
         run["command"] = fill(template, dict(run, rtl=rtl, work=work,
-                                             list=benches.get(run["config"], "")))
+                                             list=benches.get(run["config"], ""),
+                                             **config_fields(run["config"])))
         run["log"] = os.path.join(work, f"{run['test']}.s{run['seed']}.log")
         if run["config"] in broken:
             run["problem"], run["seconds"] = "not built", 0.0
