@@ -132,3 +132,12 @@ $(GATE_SIM) --top $(basename $(notdir $(GATE_RESET_TB))) $(GATE_RESET_TB) \
   > $(PNR_OUT)/gate/reset.log 2>&1; status=$$?; tail -n 3 $(PNR_OUT)/gate/reset.log; \
   [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(PNR_OUT)/gate/reset.log
 endef
+
+# logic BIST testbench and synthesis lint
+# The clock gate wrapper holds the one intended latch, so synthesis lint takes it as a black box.
+LBIST_SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top tb_lbist -F {rtl} -F $(LBIST_TB_F) \
+  $(LBIST_MODEL_C) $(LBIST_TB_C) -GCHAINS={chains} -GCHANNELS={channels}
+LBIST_SIM_BUILD = $(LBIST_SIM) --lint-only
+LBIST_SIM_RUN = $(LBIST_SIM) --seed {seed} -initreg random:{seed} +test={test} +seed={seed}
+LBIST_SYNTH_LINT = $(SYNTH_EXE) lint --top $(LBIST_TOP) --rules chip --no-latches --portable \
+  --blackbox ol_clk_gate -F $(LBIST_RTL_F)
