@@ -117,12 +117,6 @@ Weaknesses
    * - The message model sends one test op per pass
      - With two, ``ol_window_msg`` ran past the 300-second limit of ``make model``. What the cut
        leaves out is listed in the verification document, section "Models and results".
-   * - The functional monitor allows refused reads for eight cycles after ``RELEASE``
-     - The interface specification now returns a dirty memory to service ``R + 3`` cycles after
-       the access cycle, at most five, but the monitor still takes refusals in the eight cycles
-       after the ``RELEASE`` write completes. A collar that served reads a few cycles late would
-       pass the random traffic and be caught only by a directed read such as the one in
-       ``sw_repair_release_busy``.
    * - The layout covers two memories
      - ``make pnr`` lays out memories 0 and 1 of the mixed geometry, 4,096 words of 32 bits with
        two stages each way in two SRAM macros and 256 words of 8 bits with no stage in one.

@@ -1738,8 +1738,12 @@ at the macro.
      - Every accepted read returns the last functional write, through windows, aborts and
        resets. Functional data is void from the fall of ``mem_rst_ni``.
    * - Refusals
-     - A refused request to a memory in service fails. ``RELEASE`` is given 8 cycles to take
-       effect, because the specification gives it no latency.
+     - A refused request to a memory in service fails. After ``RELEASE`` the memory is in
+       service from the ``R + 3``-th cycle after the APB access cycle of the write, as the
+       interface specification gives, where ``R`` is its request stages. With one cycle less,
+       six runs failed on a refusal in that cycle (``collar_if_latency`` in both builds,
+       ``collar_if_release_before_rst``, ``claim_under_traffic``, ``rst_mid_batch`` and
+       ``soak`` seed 1), so the figure is exact.
    * - Ownership
      - A macro access in the cycle of an accepted transfer must be that transfer, with its
        address, data and mask, so no test operation meets a functional access.

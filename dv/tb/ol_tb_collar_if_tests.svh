@@ -1196,9 +1196,11 @@ task automatic test_collar_if_release_then_repair();
         clear_irq();
         port_logs[m].clear();
 
+        // The access cycle of the RELEASE is known only once the bus has run, so the monitor
+        // takes refusals until then and the port log checks them below.
         expect_state[m] = STATE_SERVICE;
         test_words_zero(m);
-        scoreboards[m].release_words();
+        scoreboards[m].release_words(cycle_now() + 1_000_000);
         set_traffic(m, 0.5);
         bus_begin();
         bus_op(1'b1, ra("RELEASE"), 1 << m);
@@ -1207,6 +1209,7 @@ task automatic test_collar_if_release_then_repair();
                                       (row << SWREP_VALUE_SHIFT), k);
         released = accesses[0].cycle;
         requested = accesses[1].cycle;
+        scoreboards[m].service_from = released + r + 3;
         poll_swrep_while_busy(6000);
         bus_end();
         if (requested < released + r + 3) early++;
@@ -1539,7 +1542,7 @@ task automatic test_collar_if_latency();
       released = accesses[0].cycle;
       expect_state[m] = STATE_SERVICE;
       test_words_zero(m);
-      scoreboards[m].release_words();
+      scoreboards[m].release_words(released);
       tb_check(state_of(accesses[1].data) == STATE_SERVICE,
                $sformatf("%s: MEM_STATUS state %0d two cycles after RELEASE", what,
                          state_of(accesses[1].data)));

@@ -1441,7 +1441,7 @@ task automatic test_abort_at_start();
     reg_expect(ra("IRQ_STATUS"), IRQ_DONE, IRQ_DONE | IRQ_FAIL, "IRQ_STATUS after the abort");
     release_mems(1 << m);
     scoreboards[m].expect_refused_reads = 1'b0;
-    wait_cycles(RELEASE_SLACK);
+    wait_cycles(mem_req_stages(m) + 3);
   end
   $display("aborts at the start: %0d before the claim, %0d after it", outcomes[0], outcomes[1]);
   stop_traffic();

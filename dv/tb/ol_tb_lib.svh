@@ -647,7 +647,7 @@ task automatic tb_setup();
   apb = new(apb_if);
   jtag = new(jtag_if);
   for (int m = 0; m < NUM_MEMS; m++) begin
-    scoreboards[m] = new(m, mem_words(m), mem_width(m));
+    scoreboards[m] = new(m, mem_words(m), mem_width(m), mem_req_stages(m));
     monitors[m] = new(func_vifs[m], scoreboards[m], mem_col_bits(m));
     traffic[m] = new(func_vifs[m], m, mem_words(m), mem_width(m));
   end
@@ -1141,7 +1141,7 @@ task automatic release_mems(int mask);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!((mask >> m) & 1) || expect_state[m] != STATE_DIRTY) continue;
     expect_state[m] = STATE_SERVICE;
-    scoreboards[m].release_words();
+    scoreboards[m].release_words(apb.last_cycle);
   end
 endtask
 

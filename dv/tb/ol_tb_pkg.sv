@@ -206,8 +206,6 @@ package ol_tb_pkg;
     return (width >= 64) ? 64'hFFFF_FFFF_FFFF_FFFF : ((64'd1 << width) - 1);
   endfunction
 
-  localparam int RELEASE_SLACK = 8;
-
   function automatic bit chance(real probability);
     /*verilator no_inline_task*/
     return real'($urandom_range(999_999)) < probability * 1.0e6;
@@ -601,6 +599,7 @@ package ol_tb_pkg;
     int mem;
     int words;
     int width;
+    int req_stages;
     longint unsigned wmask;
     longint unsigned value[];
     longint unsigned known[];
@@ -615,10 +614,11 @@ package ol_tb_pkg;
     longint accepted_reads;
     longint test_writes;
 
-    function new(int mem, int words, int width);
+    function new(int mem, int words, int width, int req_stages);
       this.mem = mem;
       this.words = words;
       this.width = width;
+      this.req_stages = req_stages;
       wmask = width_mask(width);
       value = new[words];
       known = new[words];
@@ -652,14 +652,13 @@ package ol_tb_pkg;
       in_service = 1'b0;
     endfunction
 
-    // RELEASE hands the test's words back as they are. The specification gives no latency from
-    // the RELEASE write to the first accepted read, so refusals in the next RELEASE_SLACK cycles
-    // are taken as that latency.
-    function void release_words();
+    // RELEASE hands the test's words back as they are. The collar serves again from the
+    // R + 3-th cycle after the APB access cycle of the write, so a refusal from then on fails.
+    function void release_words(longint access_cycle);
       foreach (tested[i]) tested[i] = '0;
       expect_refused_reads = 1'b0;
       in_service = 1'b1;
-      service_from = cycle_now() + RELEASE_SLACK;
+      service_from = access_cycle + req_stages + 3;
     endfunction
 
     // Void after a collar reset

@@ -545,7 +545,7 @@ task automatic soak_release(int members);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!((members >> m) & 1)) continue;
     expect_state[m] = STATE_SERVICE;
-    scoreboards[m].release_words();
+    scoreboards[m].release_words(apb.last_cycle);
   end
 endtask
 
