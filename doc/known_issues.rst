@@ -89,18 +89,14 @@ Weaknesses
        stuck-at faults only, after seed 32 of the sixteen-memory build failed on a transition
        fault in a spare row.
    * - Functional writes to faulty words are not exercised in some window corner tests
-     - The soft repair, software repair in service, abort and reset tests have followed variants
-       (``*_writes``), and so has the collar's unit test (``soft_walk_writes``). These tests still
-       keep writes off the words that hold a fault or that a repair may move.
-       ``boot_during_soft_repair`` and ``infield_memrst_row_repair`` use fuse repairs with the
+     - The soft repair, software repair in service, abort, reset and window corner tests have
+       followed variants (``*_writes``), and so has the collar's unit test
+       (``soft_walk_writes``). Three tests have none and keep writes off the words that hold a
+       fault or that a repair may move. ``boot_during_soft_repair`` and ``infield_memrst_row_repair`` use fuse repairs with the
        spare I/O or a spare row, and after ``mem_rst_ni`` the testbench copies only the array
        words from the macro model into the reference model, not the spare cells.
        ``sw_repair_rst_ctrl`` learns whether the register changed only from the repair outputs,
-       so a followed variant would take that outcome from the design. ``infield_busy_abort``,
-       ``infield_restore_collision``, ``infield_rowfast_commit``, ``infield_abort_fifo_full``,
-       ``infield_rerun_ucode_write``, ``infield_soft_repair_commit``,
-       ``infield_sw_repair_staying_row`` and ``infield_sw_repair_after_boundary`` have no
-       followed variant yet.
+       so a followed variant would take that outcome from the design.
    * - Followed walks guess at two points
      - After an abort or ``rst_ni``, a pass write whose data equals the word's shadow entry may
        be the first restore of the close. The model takes it as a pass write until the next test

@@ -2311,6 +2311,19 @@ fixed.
      - The test without ``_writes``, followed. The last two add stuck-at cells in the first
        window's words.
      - passing
+   * - ``infield_busy_abort_writes``, ``infield_restore_collision_writes``,
+       ``infield_rowfast_commit_writes``, ``infield_abort_fifo_full_writes``,
+       ``infield_rerun_ucode_write_writes``, ``infield_soft_repair_commit_writes``,
+       ``infield_sw_repair_staying_row_writes``, ``infield_sw_repair_after_boundary_writes``
+     - 1, 16
+     - The test without ``_writes``, followed. Stuck-at cells written at run time go where the
+       test's traffic goes: in words 1 to 13 of memory 3 (memory 0 in the one-memory build), the
+       first windows, which half of the full load hits, for the busy abort, in 12 random words
+       for the restore collision and the row-fast commit, and in the requested row for the two
+       software repairs. The other three use their case files. The requests are handed to the
+       model at the save of the row or after the walk has passed it, and the full FIFO is
+       compared with the start of the log that the model writes while it follows the walk.
+     - passing
    * - ``infield_save_sweep_writes``
      - 1, 16
      - Stuck-at cells in words 3 to 7, then walks aborted in their first window. From the first

@@ -1249,20 +1249,37 @@ task automatic test_infield_busy_abort();
   m = mid_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
   rule_stop[m] = 1'b1;
+
+  // followed: stuck cells in the words the first windows hold, which half the traffic goes to
+  if (live[m]) begin
+    int addrs[$];
+    for (int a = 1; a < 2 * WINDOW_WORDS; a += 3) addrs.push_back(a);
+    load_stuck_cells(m, addrs, "busy_abort");
+    foreach (traffic[m].hot_words[i]) traffic[m].hot_words[i] = i;
+  end
   for (int kind = 0; kind < 2; kind++) begin
     longint event_cycle;
-    predict_soft(m);
-    if (kind == 0) expect_aborted(m);
+    if (live[m]) begin
+      live_walk_begin(m);
+    end else begin
+      predict_soft(m);
+      if (kind == 0) expect_aborted(m);
+    end
     clear_irq();
     start_soft_walk();
     wait_window_open(m);
     traffic[m].max_wait = 0;
     set_traffic(m, 1.0);
     wait_cycles($urandom_range(20, 400));
+    if (live[m]) olm_live_cut(m);
     if (kind == 0) begin
       reg_write(ra("CMD"), CMD_ABORT);
       event_cycle = apb.last_cycle;
       wait_done(4000);
+      if (live[m]) begin
+        wait_cycles(4);
+        live_walk_aborted(m);
+      end
       check_run(0);
     end else begin
       event_cycle = cycle_now();
@@ -1272,6 +1289,8 @@ task automatic test_infield_busy_abort();
       wait_cycles(RESYNC_CYCLES + 50);
     end
     wait_cycles(300);
+    if (kind == 1 && live[m] && olm_live_walk_end(m) < 0)
+      tb_fail("the collar left words redirected after rst_ni under full load");
     tb_check(ops_between(m, cycle_now() - 200, cycle_now()) == 0,
              $sformatf("%s under full load: test operations go on", kind ? "rst_ni" : "abort"));
 
@@ -1322,7 +1341,12 @@ task automatic test_infield_restore_collision();
   m = small_mem();
   soft_bring_up(m, "", 1'b0, 0.0);
   rule_stop[m] = 1'b1;
-  predict_soft(m);
+  if (live[m]) begin
+    scatter_stuck_cells(m, 12, "restore_collision");
+    live_walk_begin(m);
+  end else begin
+    predict_soft(m);
+  end
   clear_irq();
   start_soft_walk();
   following_window = 1'b1;
@@ -1332,6 +1356,10 @@ task automatic test_infield_restore_collision();
   set_traffic(m, 0.7, 0.6);
   wait_done(run_budget_cycles);
   following_window = 1'b0;
+  if (live[m]) begin
+    wait_cycles(4);
+    live_walk_end(m);
+  end
   check_run(0);
   set_traffic(m, 0.0);
   wait_cycles(20);
@@ -1364,10 +1392,12 @@ task automatic test_infield_rowfast_commit();
   bit [31:0] status;
   m = 0;
   soft_bring_up(m, "", 1'b0);
+  if (live[m]) scatter_stuck_cells(m, 12, "rowfast_commit");
   reg_write(ra("MODE"), 1 << MODE_INFIELD_GROUP_SHIFT);
   commit_idle();
   drain_traffic(m);
-  predict_soft(m);
+  if (live[m]) live_walk_begin(m);
+  else predict_soft(m);
   clear_irq();
   start_soft_walk();
   rule_hold[m] = 1'b0;
@@ -1378,6 +1408,10 @@ task automatic test_infield_rowfast_commit();
   tb_check((status & STATUS_RUN_ACTIVE) && (status & STATUS_RUNCFG_PENDING),
            $sformatf("STATUS 0x%08h after a MODE commit during the walk", status));
   wait_done(run_budget_cycles);
+  if (live[m]) begin
+    wait_cycles(4);
+    live_walk_end(m);
+  end
   check_run(0);
   wait_cycles(20);
   end_moves(m);
@@ -1405,11 +1439,18 @@ task automatic test_infield_abort_fifo_full();
   drain_traffic(m);
   log_start = olm_log_count();
   olm_set_infield_log(1);
-  predict_soft(m);
-  olm_set_infield_log(0);
-  tb_check(expect_verdict[m] == VERDICT_FAIL && olm_log_count() - log_start > 16,
-           "model does not overfill the FIFO with the fifo_fill case file");
-  expect_aborted_after_fail(m);
+
+  // A followed walk logs its compares as the test operations reach the model, so the log is
+  // known only after the abort
+  if (live[m]) begin
+    live_walk_begin(m);
+  end else begin
+    predict_soft(m);
+    olm_set_infield_log(0);
+    tb_check(expect_verdict[m] == VERDICT_FAIL && olm_log_count() - log_start > 16,
+             "model does not overfill the FIFO with the fifo_fill case file");
+    expect_aborted_after_fail(m);
+  end
   clear_irq();
   for (int k = 0; k < NUM_MEMS; k++) begin
     test_op_addrs[k].delete();
@@ -1435,10 +1476,19 @@ task automatic test_infield_abort_fifo_full();
            "the walk goes on with a full fail FIFO");
   check_soft_state(m, STATE_WINDOW, "with the FIFO full");
 
+  if (live[m]) olm_live_cut(m);
   reg_write(ra("CMD"), CMD_ABORT);
   abort_cycle = apb.last_cycle;
   wait_done(4000);
   $display("abort with a full FIFO: done %0d cycles later", irq_done_rise - abort_cycle);
+  if (live[m]) begin
+    wait_cycles(4);
+    olm_set_infield_log(0);
+    live_walk_aborted(m);
+    tb_check(expect_verdict[m] == VERDICT_ABORTED && olm_log_count() - log_start >= 16,
+             $sformatf("model logs %0d fails before the abort, 16 expected",
+                       olm_log_count() - log_start));
+  end
   check_run(0);
   wait_cycles(20);
   end_moves(m);
@@ -1490,9 +1540,16 @@ task automatic test_infield_sw_repair_staying_row();
   soft_bring_up(m, "", 1'b0);
   row = (mem_words(m) >> mem_col_bits(m)) / 2 + $urandom_range(0, 7);
   first = row << mem_col_bits(m);
-  drain_traffic(m);
-  predict_soft(m);
-  expect_aborted(m);
+  if (live[m]) begin
+    int addrs[$];
+    addrs.push_back(first | $urandom_range((1 << mem_col_bits(m)) - 1));
+    load_stuck_cells(m, addrs, "staying_row");
+    live_walk_begin(m);
+  end else begin
+    drain_traffic(m);
+    predict_soft(m);
+    expect_aborted(m);
+  end
   clear_irq();
   start_soft_walk();
   rule_hold[m] = 1'b0;
@@ -1504,14 +1561,26 @@ task automatic test_infield_sw_repair_staying_row();
   end
   base = (first & ~(WINDOW_SLIDE - 1)) - WINDOW_SLIDE;
   from = test_op_addrs[m].size();
-  sw_repair_request(m, row, entry);
-  tb_check(entry == 0, "model does not take entry 0");
+  if (live[m]) begin
+    sw_repair_live_request(m, row);
+  end else begin
+    sw_repair_request(m, row, entry);
+    tb_check(entry == 0, "model does not take entry 0");
+  end
 
   // abort once the next window saves its entering words
   while (test_op_addrs[m][$] < base + WINDOW_WORDS + WINDOW_SLIDE) @(tb_cb);
+  if (live[m]) olm_live_cut(m);
   reg_write(ra("CMD"), CMD_ABORT);
   wait_done(4000);
-  wait_swrep_done(m, row, entry);
+  if (live[m]) begin
+    wait_cycles(4);
+    live_walk_aborted(m);
+    sw_repair_live_result(m, row, entry);
+    tb_check(entry == 0, "model does not take entry 0");
+  end else begin
+    wait_swrep_done(m, row, entry);
+  end
   check_run(0);
   wait_cycles(20);
   end_moves(m);
@@ -1537,8 +1606,15 @@ task automatic test_infield_sw_repair_after_boundary();
   m = 0;
   soft_bring_up(m, "", 1'b0);
   row = 12'h010;
-  drain_traffic(m);
-  predict_soft(m);
+  if (live[m]) begin
+    int addrs[$];
+    addrs.push_back((row << mem_col_bits(m)) | $urandom_range((1 << mem_col_bits(m)) - 1));
+    load_stuck_cells(m, addrs, "after_boundary");
+    live_walk_begin(m);
+  end else begin
+    drain_traffic(m);
+    predict_soft(m);
+  end
   clear_irq();
   start_soft_walk();
   rule_hold[m] = 1'b0;
@@ -1546,10 +1622,18 @@ task automatic test_infield_sw_repair_after_boundary();
   // the slide of the window at 0x40 has restored the row once the next window saves 0x48
   while (test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < 12'h048) @(tb_cb);
   from = test_op_addrs[m].size();
-  sw_repair_request(m, row, entry);
+  if (live[m]) begin
+    sw_repair_live(m, row, entry);
+  end else begin
+    sw_repair_request(m, row, entry);
+    wait_swrep_done(m, row, entry);
+  end
   tb_check(entry == 0, "model does not take entry 0");
-  wait_swrep_done(m, row, entry);
   wait_done(run_budget_cycles);
+  if (live[m]) begin
+    wait_cycles(4);
+    live_walk_end(m);
+  end
   check_run(0);
   wait_cycles(20);
   end_moves(m);
@@ -1732,7 +1816,8 @@ task automatic test_infield_rerun_ucode_write();
   set_alg(ALG_RAM0, 0, 0);
   commit_idle();
   drain_traffic(m);
-  predict_soft(m);
+  if (live[m]) live_walk_begin(m);
+  else predict_soft(m);
   clear_irq();
   start_soft_walk();
   rule_hold[m] = 1'b0;
@@ -1744,6 +1829,10 @@ task automatic test_infield_rerun_ucode_write();
   wait_cycles(10);
   write_ucode(0, 0, MARCH_CM_WORDS[0], 1'b1);
   wait_done(run_budget_cycles);
+  if (live[m]) begin
+    wait_cycles(4);
+    live_walk_end(m);
+  end
   check_run(0);
   wait_cycles(20);
   end_moves(m);
@@ -1760,7 +1849,8 @@ task automatic test_infield_soft_repair_commit();
   m = 0;
   soft_bring_up(m, "soft_first_window", 1'b1);
   drain_traffic(m);
-  predict_soft(m);
+  if (live[m]) live_walk_begin(m);
+  else predict_soft(m);
   clear_irq();
   start_soft_walk();
   rule_hold[m] = 1'b0;
@@ -1768,6 +1858,10 @@ task automatic test_infield_soft_repair_commit();
   set_soft_repair(1'b0);
   reg_write(ra("CMD"), CMD_COMMIT);
   wait_done(run_budget_cycles);
+  if (live[m]) begin
+    wait_cycles(4);
+    live_walk_end(m);
+  end
   check_run(0);
   wait_cycles(20);
   end_moves(m);
@@ -2036,10 +2130,20 @@ endfunction
 // redirected, so the request must reach it before the window boundary that serves it.
 task automatic sw_repair_live(int m, int row, output int entry);
   /*verilator no_inline_task*/
+  sw_repair_live_request(m, row);
+  sw_repair_live_result(m, row, entry);
+endtask
+
+task automatic sw_repair_live_request(int m, int row);
+  /*verilator no_inline_task*/
   focus_row(m, row);
   if (olm_live_sw_repair(m, row) < 0)
     tb_fail($sformatf("model refused a request for row 0x%0h of memory %0d", row, m));
   sw_repair(m, SWREP_ROW_ANY, 1'b1, row);
+endtask
+
+task automatic sw_repair_live_result(int m, int row, output int entry);
+  /*verilator no_inline_task*/
   wait_swrep_settled();
   entry = olm_live_sw_result(m);
   tb_check(entry != -3, $sformatf("memory %0d: the model never served the request for row 0x%0h",
@@ -2400,7 +2504,11 @@ function automatic bit is_live_test(string name);
     "sw_repair_live_window_writes", "infield_abort_writes", "infield_rst_ctrl_writes",
     "infield_memrst_writes", "infield_abort_during_repair_writes",
     "infield_mem_rst_during_repair_writes", "infield_save_sweep_writes",
-    "infield_rst_during_save_writes", "infield_mem_rst_mid_window_writes":
+    "infield_rst_during_save_writes", "infield_mem_rst_mid_window_writes",
+    "infield_busy_abort_writes", "infield_restore_collision_writes",
+    "infield_rowfast_commit_writes", "infield_abort_fifo_full_writes",
+    "infield_rerun_ucode_write_writes", "infield_soft_repair_commit_writes",
+    "infield_sw_repair_staying_row_writes", "infield_sw_repair_after_boundary_writes":
       return 1'b1;
     default: return 1'b0;
   endcase
