@@ -248,7 +248,7 @@ module ol_lbist_regs
   logic tap_exec;
   logic exec;
 
-  assign apb_exec = apb_access;
+  assign apb_exec = apb_access && rst_ni;
   assign tap_exec = acc_q.valid && acc_q.from_tap;
   assign exec = apb_exec || tap_exec;
 
@@ -448,6 +448,8 @@ module ol_lbist_regs
   end
 
   // Commands
+  // An ABORT in the cycle after another one adds nothing, so it gives no pulse and abort_o
+  // stays a one-cycle pulse.
   logic start_accept;
   logic abort_q;
 
@@ -459,7 +461,7 @@ module ol_lbist_regs
       abort_q <= 1'b0;
     end else begin
       start_q <= start_accept;
-      abort_q <= abort_write;
+      abort_q <= abort_write && !abort_q;
     end
   end
 
