@@ -290,7 +290,10 @@ and then writes START. Intervals from FIRST to LAST run in ascending order. A ru
 4. compares each interval's signature with its expected value when the interval's last
    response has entered the MISR, writes it into ``ACTUAL`` and records the first failing
    interval,
-5. lowers ``cut_scan_en_o``, waits S cycles, restarts ``cut_clk_o`` in functional mode, raises
+5. lowers ``cut_scan_en_o`` at the edge after the last shift pulse of the final unload, gives two
+   more datapath edges with no CUT pulse so the last responses reach the MISR (the flush), waits
+   until S cycles have passed since scan enable fell, restarts ``cut_clk_o`` in functional mode,
+   raises
    ``cut_rst_req_o``, waits for ``cut_rst_ack_i``, lowers ``cut_rst_req_o`` and ``iso_req_o``
    together, and ends the run: ``STATUS`` shows the verdict and ``IRQ_STATUS`` done is set, with
    fail for a fail or time-out verdict.
@@ -339,7 +342,9 @@ In the rules below an edge is a rising edge of ``clk_i``, a pulse at an edge is 
 by it.
 
 - At shift divide D, successive shift pulses of a load are exactly D edges apart.
-- ``cut_scan_en_o`` changes only at the edge right after a pulse, never at an edge with a pulse.
+- ``cut_scan_en_o`` never changes at an edge with a pulse. At the start of a run, around every
+  capture and at the normal end of a run it changes at the edge right after a pulse (the last
+  functional, shift or capture pulse). Only an abort can lower it later than that.
 - At least S full periods of ``clk_i`` separate every change of ``cut_scan_en_o`` from the next
   pulse of any kind, at the start of a run, around every capture and at the end of a run.
 - A capture is exactly P pulses at consecutive edges with ``cut_scan_en_o`` low. After the last
