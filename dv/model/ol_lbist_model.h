@@ -77,8 +77,8 @@ unsigned int lbm_misr_step(unsigned int misr, unsigned int lane);
 /* Self-test */
 
 /* Signature of one interval of T = count patterns from seed. Returns LBM_OK, or 1 when an X
-   reached an observed response bit (the signature then takes such bits as 0), or a
-   negative error. */
+   reached an observed response bit (the signature then takes the lane of such a bit as 0),
+   or a negative error. */
 int lbm_signature(unsigned int seed, int count, unsigned int *signature);
 
 /* The value chain c takes at shift k of an interval, counted from 1 across its loads */
