@@ -382,7 +382,8 @@ chain-output, lane and channel registers and every mask code to zero) and, as so
 tester waits for ``EXT.ACTIVE`` before it raises ``scan_en_i``. ``cut_scan_en_o`` stays low
 through the entry.
 
-Clearing ``EXT.ENABLE`` over the TAP, or ``test_mode_i`` falling, ends the mode. The exit waits
+Clearing ``EXT.ENABLE`` over the TAP, or ``test_mode_i`` falling, ends the mode. ``EXT.ENABLE``
+clears whenever the synchronized ``test_mode_i`` is low. The exit waits
 until ``scan_en_i`` is low and no capture window is running: a request made while the tester
 shifts takes effect in the next capture window, after that window's burst. The block then
 switches the test clock back to ``clk_i``, lowers ``cut_scan_en_o`` if it is high and waits S

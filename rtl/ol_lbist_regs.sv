@@ -524,7 +524,8 @@ module ol_lbist_regs
       ext_enable_q <= 1'b0;
       proto_err_q  <= 1'b0;
     end else begin
-      if (entry_timeout) begin
+      // The strap falling ends external mode, so the request goes with it
+      if (entry_timeout || !test_mode_i) begin
         ext_enable_q <= 1'b0;
       end else if (ext_write) begin
         ext_enable_q <= acc.wdata[EXT_ENABLE];
