@@ -30,6 +30,10 @@ FORMAL_JOBS = $(wildcard dv/formal/*.sby)
 FORMAL_KNOWN = dv/formal/known.list
 MUTANT_TABLE = dv/mutants/mutants.tsv
 MUTANT_UNITS = dv/mutants/units_enabled
+LBIST_MUTANT_UNITS = dv/mutants/lbist_units_enabled
+# The rows of the logic BIST are those of its own units and of the clock wrappers.
+LBIST_UNITS = ^(ol_lbist|ol_clk_)
+MBIST_UNITS = ^(?!ol_lbist|ol_clk_)
 COVERAGE_LIST = dv/coverage/coverage.list
 COVERAGE_CONFIG = dv/coverage/ol_coverage.vlt
 COVERAGE_EXCLUSIONS = dv/coverage/exclusions.tsv
@@ -248,7 +252,11 @@ coverage:
 # mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
-	  --rtl $(RTL_F) --tests $(TEST_LIST) --out $(BUILD)/mutants --jobs $(JOBS) -- $(RUNNER)
+	  --select '$(MBIST_UNITS)' --rtl $(RTL_F) --tests $(TEST_LIST) --out $(BUILD)/mutants \
+	  --jobs $(JOBS) -- $(RUNNER)
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(LBIST_MUTANT_UNITS) \
+	  --select '$(LBIST_UNITS)' --rtl $(LBIST_RTL_F) --tests $(LBIST_TEST_LIST) \
+	  --out $(BUILD)/lbist-mutants --jobs $(JOBS) -- $(LBIST_RUNNER)
 
 # Murphi models
 # A model that runs past MODEL_TIMEOUT seconds fails and must be cut down.

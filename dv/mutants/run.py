@@ -8,12 +8,14 @@ waiver or a `known` mark, if a row cannot be run (its line is gone, it does not
 build or its run timed out), or if more than two rows are waived. A `known` row
 is a survivor listed in the known issues, reported apart. A row that cannot be
 run must leave the table.
-The test runner's command line follows `--`.
+The test runner's command line follows `--`. One table holds the rows of both
+blocks, and --select picks the rows of one block by their unit's name.
 """
 
 import argparse
 import concurrent.futures as futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -130,6 +132,8 @@ def main():
     parser.add_argument("--tests", required=True, help="test list")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--select", default="", help="regular expression on the unit names of "
+                        "the rows that belong to this run")
     parser.add_argument("runner", nargs="+", help="test runner command line")
     args = parser.parse_args()
     runner = args.runner + [os.path.abspath(args.tests)]
@@ -140,6 +144,7 @@ def main():
             return 1
     units = set(read_words(args.units))
     rows, errors = read_table(args.table)
+    rows = [row for row in rows if re.match(args.select, row["unit"])]
     tests = {line.split()[0] for line in read_words(args.tests) if "known" not in line.split()[3:4]}
     waived = [row for row in rows if row["status"].startswith("waived")]
     if len(waived) > MAX_WAIVED:
