@@ -239,8 +239,17 @@ module ol_lbist_decomp
   `OL_ASSERT(a_init_range, phase_q == PHASE_INIT |-> count_q < LENGTH_W'(INIT_EDGES), dp_clk_i,
              rst_ni)
   `OL_ASSERT(a_ext_known, ext_i |-> !$isunknown(length_i), dp_clk_i, rst_ni)
-  `OL_ASSERT(a_channel_known, ext_i && edge_phase != PHASE_HEADER |-> !$isunknown(channel_i),
-             dp_clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Channel bits of the last two shift edges reach no chain, so a tester may leave them unknown
+  logic channel_used;
+
+  assign channel_used = edge_phase == PHASE_INIT ||
+      (edge_phase == PHASE_SHIFT && shifts_done + 1 < {1'b0, length_i});
+
+  `OL_ASSERT(a_channel_known, ext_i && channel_used |-> !$isunknown(channel_i), dp_clk_i, rst_ni)
+`endif
+
   `OL_COVER(c_restart_mid_load, ext_i && restart && phase_q != PHASE_HEADER, dp_clk_i, rst_ni)
   `OL_COVER(c_load_back_to_back,
             ext_i && !restart && phase_q == PHASE_SHIFT && phase_d == PHASE_HEADER, dp_clk_i,
