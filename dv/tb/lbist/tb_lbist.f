@@ -1,0 +1,3 @@
++incdir+.
+ol_lbist_cut_model.sv
+tb_lbist.sv
