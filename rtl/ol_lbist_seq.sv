@@ -104,73 +104,77 @@ module ol_lbist_seq
   endfunction
 
   // Sequence state
-  state_e                       state_q;
-  state_e                       state_d;
-  mode_e                        mode_q;
-  mode_e                        mode_d;
-  logic                         busy_q;
-  logic                         busy_d;
-  logic                         background_q;
-  logic                         background_d;
-  logic                         aborted_q;
-  logic                         aborted_d;
-  logic                         iso_req_q;
-  logic                         iso_req_d;
-  logic                         cut_rst_req_q;
-  logic                         cut_rst_req_d;
-  logic        [    WAIT_W-1:0] wait_q;
-  logic        [    WAIT_W-1:0] wait_d;
-  run_result_t                  result_q;
-  run_result_t                  result_d;
+  state_e                                   state_q;
+  state_e                                   state_d;
+  mode_e                                    mode_q;
+  mode_e                                    mode_d;
+  logic                                     busy_q;
+  logic                                     busy_d;
+  logic                                     background_q;
+  logic                                     background_d;
+  logic                                     aborted_q;
+  logic                                     aborted_d;
+  logic                                     iso_req_q;
+  logic                                     iso_req_d;
+  logic                                     cut_rst_req_q;
+  logic                                     cut_rst_req_d;
+  logic        [    WAIT_W-1:0]             wait_q;
+  logic        [    WAIT_W-1:0]             wait_d;
+  run_result_t                              result_q;
+  run_result_t                              result_d;
 
   // Command issue
-  occ_cmd_t                     cmd_q;
-  occ_cmd_t                     cmd_d;
-  logic                         final_q;
-  logic                         final_d;
-  logic        [INTERVAL_W-1:0] interval_q;
-  logic        [INTERVAL_W-1:0] interval_d;
-  logic        [   COUNT_W-1:0] left_q;
-  logic        [   COUNT_W-1:0] left_d;
-  logic        [    RING_W-1:0] seed_q;
-  logic        [    RING_W-1:0] seed_d;
+  occ_cmd_t                                 cmd_q;
+  occ_cmd_t                                 cmd_d;
+  logic                                     final_q;
+  logic                                     final_d;
+  logic        [INTERVAL_W-1:0]             interval_q;
+  logic        [INTERVAL_W-1:0]             interval_d;
+  logic        [   COUNT_W-1:0]             left_q;
+  logic        [   COUNT_W-1:0]             left_d;
+  logic        [    RING_W-1:0]             seed_q;
+  logic        [    RING_W-1:0]             seed_d;
 
   // Table reads and signatures
-  read_e                        read_q;
-  read_e                        read_d;
-  logic        [INTERVAL_W-1:0] index_q;
-  logic        [INTERVAL_W-1:0] index_d;
-  logic        [    RING_W-1:0] next_seed_q;
-  logic        [    RING_W-1:0] next_seed_d;
-  logic        [   COUNT_W-1:0] next_count_q;
-  logic        [   COUNT_W-1:0] next_count_d;
-  logic                         next_valid_q;
-  logic                         next_valid_d;
-  logic        [    MISR_W-1:0] expected_q;
-  logic        [    MISR_W-1:0] expected_d;
-  logic                         expected_valid_q;
-  logic                         expected_valid_d;
-  logic        [INTERVAL_W-1:0] sig_interval_q;
-  logic        [INTERVAL_W-1:0] sig_interval_d;
-  logic                         sigs_done_q;
-  logic                         sigs_done_d;
-  logic                         fail_valid_q;
-  logic                         fail_valid_d;
-  logic        [INTERVAL_W-1:0] fail_interval_q;
-  logic        [INTERVAL_W-1:0] fail_interval_d;
-  sig_write_t                   sig_write_q;
-  sig_write_t                   sig_write_d;
+  read_e                                    read_q;
+  read_e                                    read_d;
+  logic        [INTERVAL_W-1:0]             index_q;
+  logic        [INTERVAL_W-1:0]             index_d;
+  logic        [    RING_W-1:0]             next_seed_q;
+  logic        [    RING_W-1:0]             next_seed_d;
+  logic        [   COUNT_W-1:0]             next_count_q;
+  logic        [   COUNT_W-1:0]             next_count_d;
+  logic                                     next_valid_q;
+  logic                                     next_valid_d;
+  logic        [           1:0][MISR_W-1:0] expected_q;
+  logic        [           1:0][MISR_W-1:0] expected_d;
+  logic        [           1:0]             expected_count_q;
+  logic        [           1:0]             expected_count_d;
+  logic        [INTERVAL_W-1:0]             fill_interval_q;
+  logic        [INTERVAL_W-1:0]             fill_interval_d;
+  logic                                     fill_done_q;
+  logic                                     fill_done_d;
+  logic        [INTERVAL_W-1:0]             sig_interval_q;
+  logic        [INTERVAL_W-1:0]             sig_interval_d;
+  logic                                     sigs_done_q;
+  logic                                     sigs_done_d;
+  logic                                     fail_valid_q;
+  logic                                     fail_valid_d;
+  logic        [INTERVAL_W-1:0]             fail_interval_q;
+  logic        [INTERVAL_W-1:0]             fail_interval_d;
+  sig_write_t                               sig_write_q;
+  sig_write_t                               sig_write_d;
 
   // Handshake waits
   // The acknowledges reach us two edges after the pin sampled them. Edge k of a wait (edge 0
   // being the rise of the request) therefore shows the pin at edge k-2, so the ack counts from
   // edge 3 on and the wait expires at edge TIMEOUT+2 with the pin low up to edge TIMEOUT.
-  logic                         waiting;
-  logic                         ack;
-  logic                         ack_seen;
-  logic        [ TIMEOUT_W-1:0] timeout;
-  logic        [    WAIT_W-1:0] wait_limit;
-  logic                         expired;
+  logic                                     waiting;
+  logic                                     ack;
+  logic                                     ack_seen;
+  logic        [ TIMEOUT_W-1:0]             timeout;
+  logic        [    WAIT_W-1:0]             wait_limit;
+  logic                                     expired;
 
   always_comb begin
     if (state_q == ST_ISO) begin
@@ -193,23 +197,22 @@ module ol_lbist_seq
   logic exit_request;
   logic abort_scan;
   logic accept;
-  logic hold_seed;
   logic start_run;
   logic prefetch;
 
   assign run_fg = (mode_q == MODE_RUN) && busy_q && !background_q;
   assign exit_request = !(ext_enable_i && test_mode_i);
-  // A seeded load waits for its seed, which the prefetch normally has long since read.
-  assign hold_seed = (cmd_q.op == OCC_LOAD) && cmd_q.seed && !next_valid_q;
   assign abort_scan = abort_i && (state_q == ST_SCAN) && !aborted_q;
 
   always_comb begin
     occ_cmd_o       = cmd_q;
-    occ_cmd_o.valid = cmd_q.valid && !hold_seed && !abort_scan;
+    occ_cmd_o.valid = cmd_q.valid && !abort_scan;
   end
 
   assign accept = occ_cmd_o.valid && occ_ready_i;
-  // Before STOP is taken the CUT clock still runs, so such an abort needs no controller abort.
+  // The controller abort is not registered. ABORT reaches us a cycle after its access, and the
+  // controller needs it in the next cycle so that no shift pulse comes at the second edge after
+  // the access. Before STOP is taken the CUT clock still runs, so no controller abort is needed.
   assign occ_abort_o = abort_scan && (cmd_q.op != OCC_STOP);
 
   // End of a run that completed its handshakes
@@ -495,25 +498,39 @@ module ol_lbist_seq
 
   // Table reads
   // One index serves both readers. The prefetch of the next interval goes first, and the read
-  // of the next expected signature takes the following cycle if they meet.
+  // of an expected signature takes the following cycle if they meet. Two expected values are
+  // held because at L = 1 the last two signatures of a run can arrive in consecutive cycles.
   logic run_active;
+  logic sig_taken;
   logic expected_wanted;
 
   assign run_active = (mode_q == MODE_RUN) && busy_q;
-  assign expected_wanted = run_active && !expected_valid_q && !sigs_done_q &&
+  assign sig_taken = sig_valid_i && run_active;
+  assign expected_wanted = run_active && !fill_done_q && (expected_count_q != 2'd2) &&
       (read_q != READ_EXPECTED);
 
   always_comb begin
+    logic [1:0] count;
+
     read_d           = READ_NONE;
     index_d          = index_q;
     next_seed_d      = next_seed_q;
     next_count_d     = next_count_q;
     next_valid_d     = next_valid_q;
     expected_d       = expected_q;
-    expected_valid_d = expected_valid_q;
+    expected_count_d = expected_count_q;
+    fill_interval_d  = fill_interval_q;
+    fill_done_d      = fill_done_q;
 
     if (accept && cmd_q.op == OCC_LOAD && cmd_q.seed) begin
       next_valid_d = 1'b0;
+    end
+
+    // Expected values leave in interval order
+    count = expected_count_q;
+    if (sig_taken && count != 2'd0) begin
+      expected_d[0] = expected_q[1];
+      count         = count - 2'd1;
     end
 
     unique case (read_q)
@@ -523,27 +540,31 @@ module ol_lbist_seq
         next_valid_d = 1'b1;
       end
       READ_EXPECTED: begin
-        expected_d       = table_entry_i.expected;
-        expected_valid_d = 1'b1;
+        expected_d[count[0]] = table_entry_i.expected;
+        count                = count + 2'd1;
       end
       default: ;
     endcase
+    expected_count_d = count;
 
     if (start_run) begin
       read_d           = READ_NEXT;
       index_d          = cfg_i.first;
       next_valid_d     = 1'b0;
-      expected_valid_d = 1'b0;
+      expected_count_d = '0;
+      fill_interval_d  = cfg_i.first;
+      fill_done_d      = 1'b0;
     end else if (prefetch) begin
       read_d  = READ_NEXT;
       index_d = interval_q + INTERVAL_W'(1);
     end else if (expected_wanted) begin
       read_d  = READ_EXPECTED;
-      index_d = sig_interval_q;
-    end
-
-    if (sig_valid_i && run_active) begin
-      expected_valid_d = 1'b0;
+      index_d = fill_interval_q;
+      if (fill_interval_q == cfg_i.last) begin
+        fill_done_d = 1'b1;
+      end else begin
+        fill_interval_d = fill_interval_q + INTERVAL_W'(1);
+      end
     end
   end
 
@@ -561,11 +582,11 @@ module ol_lbist_seq
       sigs_done_d     = 1'b0;
       fail_valid_d    = 1'b0;
       fail_interval_d = '0;
-    end else if (sig_valid_i && run_active) begin
+    end else if (sig_taken) begin
       sig_write_d.write     = 1'b1;
       sig_write_d.interval  = sig_interval_q;
       sig_write_d.signature = signature_i;
-      if (signature_i != expected_q && !fail_valid_q) begin
+      if (signature_i != expected_q[0] && !fail_valid_q) begin
         fail_valid_d    = 1'b1;
         fail_interval_d = sig_interval_q;
       end
@@ -585,7 +606,9 @@ module ol_lbist_seq
       next_count_q     <= '0;
       next_valid_q     <= 1'b0;
       expected_q       <= '0;
-      expected_valid_q <= 1'b0;
+      expected_count_q <= '0;
+      fill_interval_q  <= '0;
+      fill_done_q      <= 1'b0;
       sig_interval_q   <= '0;
       sigs_done_q      <= 1'b0;
       fail_valid_q     <= 1'b0;
@@ -598,7 +621,9 @@ module ol_lbist_seq
       next_count_q     <= next_count_d;
       next_valid_q     <= next_valid_d;
       expected_q       <= expected_d;
-      expected_valid_q <= expected_valid_d;
+      expected_count_q <= expected_count_d;
+      fill_interval_q  <= fill_interval_d;
+      fill_done_q      <= fill_done_d;
       sig_interval_q   <= sig_interval_d;
       sigs_done_q      <= sigs_done_d;
       fail_valid_q     <= fail_valid_d;
@@ -793,8 +818,8 @@ module ol_lbist_seq
   `OL_ASSERT(a_done_ends_run, result_o.done && busy_o |=> !busy_o, clk_i, rst_ni)
   `OL_ASSERT(a_run_iso_falls, result_o.done && busy_o && !background_q |-> iso_req_o && !iso_req_d,
              clk_i, rst_ni)
-  `OL_ASSERT(a_sig_in_run, sig_valid_i |-> run_active && expected_valid_q && !sigs_done_q, clk_i,
-             rst_ni)
+  `OL_ASSERT(a_sig_in_run, sig_valid_i |-> run_active && expected_count_q != 2'd0 && !sigs_done_q,
+             clk_i, rst_ni)
   `OL_ASSERT(
       a_run_complete,
       result_o.done && busy_o && result_o.verdict inside {VERDICT_PASS, VERDICT_FAIL} |-> sigs_done_q && loads_q == patterns_q + LOADS_W'(1) && compacted_q == patterns_q && seeded_q == intervals && lasts_q == intervals,
@@ -803,6 +828,11 @@ module ol_lbist_seq
       a_fail_verdict,
       result_o.done && busy_o && fail_valid_q && !result_o.iso_timeout && !result_o.rst_timeout |-> result_o.verdict inside {VERDICT_FAIL, VERDICT_ABORTED},
       clk_i, rst_ni)
+  // The next interval is read in the cycle after the seeded load before it, long before its turn
+  `OL_ASSERT(a_seed_ready, cmd_q.valid && cmd_q.op == OCC_LOAD && cmd_q.seed |-> next_valid_q,
+             clk_i, rst_ni)
+  `OL_ASSERT(a_expected_fill, read_q == READ_EXPECTED |-> expected_count_q != 2'd2 || sig_taken,
+             clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_state, {state_q, mode_q, busy_q, cmd_q}, clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_outputs, {iso_req_o, cut_rst_req_o, busy_o, pending_o, result_o.done,
                                      occ_cmd_o.valid, occ_abort_o, sig_write_o.write}, clk_i,
@@ -831,7 +861,6 @@ module ol_lbist_seq
   `OL_COVER(c_entry_cancelled, state_q == ST_ISO && mode_q == MODE_EXT && ack_seen && exit_request,
             clk_i, rst_ni)
   `OL_COVER(c_run_fail, result_o.done && result_o.verdict == VERDICT_FAIL, clk_i, rst_ni)
-  `OL_COVER(c_seed_wait, state_q == ST_SCAN && hold_seed, clk_i, rst_ni)
 `endif
 
 endmodule
