@@ -1338,13 +1338,24 @@ annotated sources to ``build/coverage/annotated``. The script reads the merged f
 all instances of a module together: a line counts as hit when any block that contains it ran
 in any instance, and a branch is each arm of an ``if`` or ``case`` that Verilator counts. The
 testbenches, models and bound checkers are excluded in ``dv/coverage/ol_coverage.vlt``, so
-the figures are of ``rtl/`` only. Lines whose text is listed in ``dv/coverage/exclusions.tsv``
-leave the counts, each with its reason. Only lines that no input reaches in the measured build
-are listed: the two constant functions that build ``GEOM_MIXED`` and the ROM banks at
-elaboration, default arms of cases that name every value of their state register, and the test
-for unused memories, which is constant at ``NUM_MEMS`` 16. A line is matched by its text, so an
-unreachable line whose text also stands on a reachable line of the same file stays in the
-counts (for example the assignment under that test in ``ol_sched_collars``). The target is 90% of lines and 90% of branches in every
+the figures are of ``rtl/`` only. Each line listed in ``dv/coverage/exclusions.tsv`` leaves the
+counts, with its reason. Only lines that no input reaches in the measured build are listed: the
+two constant functions that build ``GEOM_MIXED`` and the ROM banks at elaboration, default arms
+of cases that name every value of their state register, and the test for unused memories, which
+is constant at ``NUM_MEMS`` 16.
+
+An exclusion names exactly one line of one file of ``rtl/``, by its text and, where that text is
+not unique in the file, by an anchor. The anchor is the text of a line above it that stands
+once in the file, and the excluded line is then the only line of its text within the twelve
+lines after the anchor. For example, the assignment in the default arm of ``ol_online`` has the
+text ``state_d = OL_IDLE;``, which also ends the walk in ``OL_END``, so it is listed with the
+anchor ``default: begin``. The script resolves every exclusion before it builds anything, and an
+exclusion whose file is gone, whose text or anchor stands on no line or on several, or that names
+a line already excluded fails the run. Line numbers are not used, so an edit above a listed line
+does not move it, and an edit of the line itself fails the run until the list follows. The
+report lists the excluded lines by number.
+
+The target is 90% of lines and 90% of branches in every
 file and in total. A figure below it must be named in the known-issues list, or the target
 fails. A missing tool, a failed build, a failed or timed-out run, a run that left no data file,
 a failed merge or annotation, or a line of the merged file that the script cannot read also

@@ -4,8 +4,9 @@
 Each configuration of the list (a NUM_MEMS of the top-level testbench or a unit
 testbench) is built once and every test runs on that build with +test= and
 +seed=. The runs' coverage files are merged by verilator_coverage, and the
-merged file is read for the figures. Lines named in the exclusion file leave
-the counts. A figure under the target must be named in the known-issues list.
+merged file is read for the figures. Each line named in the exclusion file leaves
+the counts, and an exclusion that names no line or more than one fails the run. A
+figure under the target must be named in the known-issues list.
 """
 
 import argparse
@@ -40,19 +41,66 @@ def parse_list(path):
     return runs, errors
 
 
+# An anchored exclusion takes the only line of its text within this many lines after the anchor
+ANCHOR_SPAN = 12
+
+
 def parse_exclusions(path):
-    # FILE <tab> LINE TEXT <tab> REASON, one a line
-    exclusions, errors = collections.defaultdict(set), []
+    # FILE <tab> LINE TEXT <tab> ANCHOR TEXT or - <tab> REASON, one a line
+    entries, errors = [], []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             if text.startswith("#") or not text.strip():
                 continue
-            fields = text.rstrip("\n").split("\t")
-            if len(fields) != 3 or not fields[2].strip():
-                errors.append(f"{path}:{number}: expected FILE, LINE TEXT and REASON, tab-separated")
+            fields = [field.strip() for field in text.rstrip("\n").split("\t")]
+            if len(fields) != 4 or not all(fields):
+                errors.append(f"{path}:{number}: expected FILE, LINE TEXT, ANCHOR TEXT or - and "
+                              "REASON, tab-separated")
                 continue
-            exclusions[fields[0]].add(fields[1].strip())
-    return exclusions, errors
+            entries.append({"where": f"{path}:{number}", "file": fields[0], "text": fields[1],
+                            "anchor": None if fields[2] == "-" else fields[2]})
+    return entries, errors
+
+
+def resolve_exclusions(entries):
+    """Turn each exclusion into the one line it names, or an error.
+
+    Without an anchor the text must stand on exactly one line of the file. With one, the anchor
+    text must stand on exactly one line, and the text on exactly one of the ANCHOR_SPAN lines
+    after it. A line named twice is an error too.
+    """
+    excluded, errors, texts = collections.defaultdict(set), [], {}
+    for entry in entries:
+        name = entry["file"]
+        if name not in texts:
+            try:
+                with open(name) as handle:
+                    texts[name] = [line.strip() for line in handle.read().splitlines()]
+            except OSError as error:
+                errors.append(f"{entry['where']}: cannot read {name}: {error}")
+                texts[name] = None
+        lines = texts[name]
+        if lines is None:
+            continue
+        start, stop, scope = 0, len(lines), "the file"
+        if entry["anchor"] is not None:
+            anchors = [i for i, line in enumerate(lines) if line == entry["anchor"]]
+            if len(anchors) != 1:
+                errors.append(f"{entry['where']}: anchor {entry['anchor']!r} stands on "
+                              f"{len(anchors)} lines of {name}, not one")
+                continue
+            start, stop = anchors[0] + 1, min(len(lines), anchors[0] + 1 + ANCHOR_SPAN)
+            scope = f"the {ANCHOR_SPAN} lines after line {anchors[0] + 1}"
+        found = [i + 1 for i in range(start, stop) if lines[i] == entry["text"]]
+        if len(found) != 1:
+            errors.append(f"{entry['where']}: {entry['text']!r} stands on {len(found)} lines of "
+                          f"{scope} in {name}, not one")
+            continue
+        if found[0] in excluded[name]:
+            errors.append(f"{entry['where']}: line {found[0]} of {name} is excluded twice")
+            continue
+        excluded[name].add(found[0])
+    return excluded, errors
 
 
 def execute(command, log_path, cwd, timeout):
@@ -179,7 +227,9 @@ def main():
             print(f"coverage: {tool} is not on PATH")
             return 1
     runs, errors = parse_list(args.list)
-    exclusions, more = parse_exclusions(args.exclusions)
+    entries, more = parse_exclusions(args.exclusions)
+    errors += more
+    exclusions, more = resolve_exclusions(entries)
     errors += more
     if errors or not runs:
         print("\n".join(errors) or f"coverage: no runs in {args.list}")
@@ -241,6 +291,7 @@ def main():
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     covers = collections.defaultdict(int)
+    sizes = {}
     for fields, count in points:
         path = os.path.abspath(fields.get("f", ""))
         if os.path.dirname(path) != rtl_root:
@@ -248,17 +299,18 @@ def main():
                 covers[(os.path.relpath(path), fields.get("o", "?"))] += count
             continue
         name = os.path.relpath(path)
-        with open(path) as handle:
-            text = handle.read().splitlines()
+        if name not in sizes:
+            with open(path) as handle:
+                sizes[name] = len(handle.read().splitlines())
         skipped = exclusions.get(name, set())
         kind = fields.get("t")
         if kind == "line":
             for number in line_numbers(fields.get("S", fields.get("l", ""))):
-                if number <= len(text) and text[number - 1].strip() not in skipped:
+                if number <= sizes[name] and number not in skipped:
                     lines[name][number] = lines[name].get(number, 0) + count
         elif kind == "branch":
             number = int(fields["l"])
-            if text[number - 1].strip() not in skipped:
+            if number not in skipped:
                 key = (number, fields.get("n"), fields.get("o"))
                 branches[name][key] = branches[name].get(key, 0) + count
         elif kind == "user":
@@ -296,7 +348,11 @@ def main():
 
     report_path = os.path.join(args.out, "report.txt")
     with open(report_path, "w") as handle:
-        handle.write("\n".join(report) + "\n\ncover points\n")
+        handle.write("\n".join(report) + "\n\nexcluded lines\n")
+        for name in sorted(exclusions):
+            for number in sorted(exclusions[name]):
+                handle.write(f"{name}:{number}\n")
+        handle.write("\ncover points\n")
         for (where, name), count in sorted(covers.items()):
             handle.write(f"{where:<36} {name:<28} {'hit' if count else 'MISSED'} {count}\n")
     print("\ncover points")
