@@ -272,6 +272,11 @@ module ol_lbist_seq
       busy_d = 1'b0;
     end
 
+    // Outside the scan an abort only changes the verdict
+    if (abort_i && run_fg && state_q inside {ST_ISO, ST_RESUME, ST_CUT_RST}) begin
+      aborted_d = 1'b1;
+    end
+
     unique case (state_q)
       ST_IDLE: begin
         if (start_i) begin
@@ -333,8 +338,6 @@ module ol_lbist_seq
         end else if (expired) begin
           result_d     = timed_out(1'b1, timeout_base);
           background_d = 1'b1;
-        end else if (abort_i && run_fg) begin
-          aborted_d = 1'b1;
         end
       end
 
@@ -396,8 +399,6 @@ module ol_lbist_seq
           cut_rst_req_d = !cut_rst_ack_i;
           wait_d        = '0;
           state_d       = ST_CUT_RST;
-        end else if (abort_i && run_fg) begin
-          aborted_d = 1'b1;
         end
       end
 
@@ -419,8 +420,6 @@ module ol_lbist_seq
         end else if (expired) begin
           result_d     = timed_out(1'b0, timeout_base);
           background_d = 1'b1;
-        end else if (abort_i && run_fg) begin
-          aborted_d = 1'b1;
         end
       end
 
