@@ -220,7 +220,6 @@ module ol_diag
              rst_ni)
   `OL_COVER(c_fifo_full, fifo_full, clk_i, rst_ni)
   `OL_COVER(c_push_pop, push && pop, clk_i, rst_ni)
-  `OL_COVER(c_pop_empty, fifo_pop_i && fifo_empty, clk_i, rst_ni)
   `OL_COVER(c_two_first, $countones(fail_ordered) > 1 && !first_mem_valid_q, clk_i, rst_ni)
 
 endmodule

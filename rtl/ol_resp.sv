@@ -215,7 +215,6 @@ module ol_resp
   `OL_ASSERT(a_cmp_width, ((cmp_o.expected | cmp_o.actual) & ~WORD_MASK) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_cmp_addr_range, (cmp_o.addr & ~ADDR_MASK) == '0, clk_i, rst_ni)
   `OL_ASSERT(a_idle_empty, !idle_o || queue_empty, clk_i, rst_ni)
-  `OL_COVER(c_queue_full, queue_count == COUNT_W'(DEPTH), clk_i, rst_ni)
   `OL_COVER(c_push_pop, push && pop, clk_i, rst_ni)
   `OL_COVER(c_fail, cmp_o.valid && cmp_o.fail, clk_i, rst_ni)
   `OL_COVER(c_fold, fold, clk_i, rst_ni)

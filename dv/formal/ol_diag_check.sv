@@ -137,8 +137,6 @@ module ol_diag_check
       read_retire_o == (valid != '0));
 
   c_full: cover property (@(posedge clk_i) disable iff (!rst_ni) count_q == DEPTH);
-  c_late_pop: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tracking_q && ahead_q == '0 && pop && tracked_q.mem == 4'd1 && wr_ptr_q < rd_ptr_q);
   c_retention_head: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tracking_q && ahead_q == '0 && tracked_q.retention && count_q > 1);
   c_push_pop_nearly_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -208,5 +206,13 @@ module ol_diag_formal
   l_tracked: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_check.tracking_q || (u_check.ahead_q < u_check.count_q &&
                               u_diag.u_fifo.data_q[tracked_slot] == u_check.tracked_q));
+
+  // Covers that only a free environment reaches. In the design the register file pops only a
+  // FIFO that holds an entry, and the checker bound in simulation follows the first entry after
+  // reset, which always sits in slot 0.
+  c_pop_empty: cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop_i && fifo_empty_o);
+  c_late_pop: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_check.tracking_q && u_check.ahead_q == '0 && u_check.pop && u_check.tracked_q.mem == 4'd1 &&
+      u_check.wr_ptr_q < u_check.rd_ptr_q);
 
 endmodule

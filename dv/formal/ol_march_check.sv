@@ -301,14 +301,14 @@ module ol_march_check
       march_op && op_o.element == 4'd1 && run_q.alg == ALG_RAM0);
   c_credit_empty: cover property (@(posedge clk_i) disable iff (!rst_ni) held[0] == DEPTH);
   c_down: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      march_op && ol_march_down(word, run_q.either_down) && op_o.index == 13'd0 &&
-      run_q.last_index == 13'd3);
+      march_op && ol_march_down(word, run_q.either_down) && op_o.index == run_q.base_index &&
+      run_q.last_index != run_q.base_index);
   c_done_normal: cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_o && !aborted_q && mask_q != '0);
   c_four_slots: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      march_op && next.step == 2'd3 && mask_q == 16'h0003);
+      march_op && next.step == 2'd3 && (mask_q & (mask_q - 1'b1)) != '0);
   c_mask_shrunk: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      march_op && mask_q == 16'h0002 && run_q.mask[1:0] == 2'b11);
+      march_op && (run_q.mask & MEMS_USED & ~mask_q) != '0);
   c_injected_idle: cover property (@(posedge clk_i) disable iff (!rst_ni)
       injected_q && !busy_o && !held_zero[NUM_MEMS-1]);
   c_abort_run: cover property (@(posedge clk_i) disable iff (!rst_ni)

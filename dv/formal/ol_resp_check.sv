@@ -242,12 +242,8 @@ module ol_resp_check
   a_misr_match: assert property (@(posedge clk_i) disable iff (!rst_ni)
       misr_match_o == (misr_q == misr_exp_i[DATA_W-1:0]));
 
-  c_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_q == COUNT_W'(OUTSTANDING));
   c_tracked_fail: cover property (@(posedge clk_i) disable iff (!rst_ni)
       tracked_compared_q && cmp_o.fail && tracked_q.addr_mode == ADDR_ROW_FAST);
-  c_tracked_late: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tracking_q && ahead_q == COUNT_W'(3) && head_kind == BEAT_FENCE);
   c_fold: cover property (@(posedge clk_i) disable iff (!rst_ni)
       raw_taken_q && misr_q != '0);
 
@@ -363,6 +359,13 @@ module ol_resp_formal
       !u_check.tracking_q || (u_check.ahead_q < u_check.pending_q && tracked_in_queue));
   l_tracked_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_check.tracked_taken_q || (u_check.taken_q && tracked_in_beat));
+
+  // Covers that only a free environment reaches. In the design the engine's credits keep at
+  // most 13 expectations of a memory outstanding, and the checker bound in simulation follows
+  // the first expectation after reset, which has none ahead of it.
+  c_full: cover property (@(posedge clk_i) disable iff (!rst_ni) u_check.pending_q == 5'(DEPTH));
+  c_tracked_late: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_check.tracking_q && u_check.ahead_q == 5'd3 && u_check.head_kind == 2'd2);
 
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
     l_kind: assert property (@(posedge clk_i) disable iff (!rst_ni)
