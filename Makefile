@@ -83,6 +83,7 @@ LBIST_TB_F = dv/tb/lbist/tb_lbist.f
 LBIST_TB_C = $(wildcard dv/tb/lbist/*.c)
 LBIST_MODEL_C = dv/model/ol_lbist_model.c
 LBIST_TEST_LIST = dv/tests/lbist_tests.list
+LBIST_LINT_WAIVERS = $(LINT_WAIVERS) rtl/ol_lbist_lint.vlt
 # Builds outside the parameter ranges, which elaboration must refuse with these messages
 LBIST_REFUSED_CHAINS = -G CHAINS=48 -G CHANNELS=4
 LBIST_REFUSED_CHAINS_MESSAGE = ol_lbist: CHAINS must be 32, 64 or 128
@@ -196,7 +197,7 @@ lbist-lint: $(LBIST_LINT_RUNS) lbist-lint-refused
 $(LBIST_LINT_RUNS): lbist-lint-%:
 	@echo "lint $(LBIST_TOP) $*"
 	$(VERILATOR) --lint-only -Wall --top-module $(LBIST_TOP) \
-	  -GCHAINS=$(word 1,$(subst x, ,$*)) -GCHANNELS=$(word 2,$(subst x, ,$*)) $(LINT_WAIVERS) -F $(LBIST_RTL_F)
+	  -GCHAINS=$(word 1,$(subst x, ,$*)) -GCHANNELS=$(word 2,$(subst x, ,$*)) $(LBIST_LINT_WAIVERS) -F $(LBIST_RTL_F)
 	$(SLANG) --quiet -Werror --top $(LBIST_TOP) \
 	  -G CHAINS=$(word 1,$(subst x, ,$*)) -G CHANNELS=$(word 2,$(subst x, ,$*)) -F $(LBIST_RTL_F)
 

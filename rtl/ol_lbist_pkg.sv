@@ -7,9 +7,6 @@ package ol_lbist_pkg;
   localparam int unsigned MISR_W = 32;
   localparam int unsigned LANES = 32;
   localparam int unsigned MAX_CHAINS = 128;
-  localparam int unsigned MAX_CHANNELS = 8;
-  localparam int unsigned TAP_IDX_W = 5;
-  localparam int unsigned PS_TAPS = 3;
 
   // Response pipeline from chain output to MISR: chain-output and lane registers
   localparam int unsigned FLUSH_EDGES = 2;
@@ -24,7 +21,6 @@ package ol_lbist_pkg;
   localparam int unsigned MAX_PULSES = 4;
   localparam int unsigned SETTLE_W = 3;
   localparam int unsigned DIVIDE_W = 4;
-  localparam int unsigned MAX_DIVIDE = 8;
   localparam int unsigned TIMEOUT_W = 24;
 
   // Identification
@@ -45,7 +41,6 @@ package ol_lbist_pkg;
   localparam logic [11:0] LB_RST_TIMEOUT = 12'h024;
   localparam logic [11:0] LB_MASK0 = 12'h030;
   localparam logic [11:0] LB_TABLE = 12'h100;
-  localparam int unsigned TABLE_STRIDE = 16;
 
   // Reset values of the configuration
   localparam logic [LENGTH_W-1:0] LENGTH_RESET = 13'd128;
