@@ -305,8 +305,8 @@ A load is L shift edges. In self-test mode every datapath edge outside a seed ed
 or a flush edge is a shift edge. The ring is loaded from an interval's seed before the first
 load of the interval, at a seed edge at which the CUT does not shift: the chain-input register
 takes ``PS(seed)`` and the ring takes ``step(seed)``. From then on the ring steps at every shift
-edge, across the interval's loads, with no further reload. So at shift k of load m (counted
-from 1) of an interval with seed s, every chain c takes ``PS(step^((m-1)L+k)(s))[c]``, and after
+edge, across the interval's loads, with no further reload. So at shift k (counted from 0) of
+load m (counted from 1) of an interval with seed s, every chain c takes ``PS(step^((m-1)L+k)(s))[c]``, and after
 the load cell x of chain c (cell 0 next to scan-in) holds the bit of shift ``k = L-1-x``. A run
 therefore never shifts ring state from an earlier interval or an earlier run into a chain, and a
 run of one interval alone loads the same patterns as that interval inside a longer run.
@@ -471,7 +471,7 @@ Every wait for an acknowledge to rise has a time-out: ``ISO_TIMEOUT`` for ``iso_
 wait completes if the acknowledge input is sampled high at an edge k with
 ``1 <= k <= TIMEOUT``. An acknowledge first sampled high at edge ``TIMEOUT`` therefore still
 completes it. If the input is low at every such edge, the wait times out. A time-out ends the
-run (or the reset sequence, or an external-mode entry) at once with the time-out verdict, sets
+run (or the reset sequence, an external-mode entry or exit) at once with the time-out verdict, sets
 ``STATUS.ISO_TIMEOUT`` or ``STATUS.RST_TIMEOUT``, and sets done and fail in ``IRQ_STATUS``. The
 request stays high, and the rest of the sequence finishes in the background when the
 acknowledge comes: after an isolation time-out in a run or at entry the block lowers
@@ -493,7 +493,9 @@ at once: if the ABORT access completes at edge a, no shift pulse comes at edge a
 ``iso_req_o`` falls. If the abort comes while the run still waits for ``iso_ack_i``, the wait
 goes on (with its time-out), and ``iso_req_o`` falls as soon as the acknowledge is sampled,
 with no CUT reset. During the CUT reset handshake an abort only changes the verdict. ABORT with
-no run busy does nothing. An abort never changes a signature already written to ``ACTUAL``.
+no run busy does nothing. An abort never changes a signature already written to ``ACTUAL``, and a signature that
+completes after the abort is still written and compared, so an aborted run can report a first
+failing interval.
 
 Registers
 ---------
@@ -657,7 +659,8 @@ Interrupts
 ~~~~~~~~~~
 
 Each interrupt output is its ``IRQ_STATUS`` bit AND its ``IRQ_ENABLE`` bit. Done is set when a
-run ends with any verdict and when the reset sequence or an external-mode entry times out. Fail
+run ends with any verdict and when the reset sequence, an external-mode entry or an exit's CUT
+reset handshake times out. Fail
 is set with done when the verdict is fail or time-out. If an event sets a bit in the cycle a
 write clears it, the bit stays set.
 
