@@ -1329,7 +1329,7 @@ microcode, registers over APB and JTAG, resets, the fuse load, BIRA, in-field ru
 repair, software repair and the soak test. The chain tests add the TAP in BYPASS and IDCODE
 with four instances on one chain. The one-memory build is left out. Its RTL is the same code at
 a smaller size, and a second top-level build would add its whole build time. A second block of the list holds
-the directed corner tests (``tap_state_walk`` to ``first_fail_same_op`` in the table of tests)
+the directed corner tests (``tap_state_walk`` to ``fifo_pop_gaps`` in the table of tests)
 and six short tests that reach the meeting of APB and TAP accesses, a full fail FIFO and software
 repair paths.
 
@@ -2627,6 +2627,26 @@ fixed.
        that was claimed ends aborted and dirty, one that was not keeps the none verdict in
        service, and the done interrupt comes either way. In the last run of the list the abort
        right behind the start met the batch before its claim, and the later ones after it.
+     - passing
+   * - ``infield_walk_corners``
+     - 1, 16
+     - Four corners of the walk. Aborts written 0 to 23 cycles behind an in-field start on the
+       last memory, which the walk reaches after passing over every lower one. A member that
+       saw no test operation must keep the none verdict and one that did must end aborted (16
+       and 8 of the 24 in the sixteen-memory build). Then aborts 0 to 23 cycles after the last
+       operation of the small memory's first pass, across its fence, boundary and slide, each
+       ending aborted with the memory in service. Then one stuck cell with soft repair on, so
+       the row takes entry 0 and the rerun passes, and a free-row request for row 2 written
+       while the last window runs, which the walk serves at its last boundary with a close,
+       the repair window and no reopen (exactly ``2 << col_bits`` test operations more than the
+       walk). A last request with both entries taken is refused with the repair interrupt.
+     - passing
+   * - ``fifo_pop_gaps``
+     - 1, 16
+     - A single read element over the small memory whose last 48 words fail, with fail logging,
+       so the fail FIFO fills and each pop frees room for one more read. Thirteen runs pop with
+       0 to 12 cycles between pops, which moves a pop across the push of the sixteenth entry,
+       and each popped log must be the model's.
      - passing
 
 Soak

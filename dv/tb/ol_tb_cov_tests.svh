@@ -1449,6 +1449,173 @@ task automatic test_abort_at_start();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// Walk corners: aborts in the select cycle and in the slide, a passing rerun, and a software
+// repair served at the last window
+
+// The walk gives the member the aborted verdict once it has opened a window on it. An abort that
+// meets the walk while it still selects leaves the member unreached, with the none verdict and no
+// test operation at its macro.
+task automatic abort_walk_after(int m, int gap, output bit reached);
+  /*verilator no_inline_task*/
+  drain_traffic(m);
+  predict_soft(m);
+  expect_aborted(m);
+  rule_hold[m] = 1'b0;
+  clear_irq();
+  start_soft_walk();
+  wait_cycles(gap);
+  reg_write(ra("CMD"), CMD_ABORT);
+  wait_done(4000);
+  wait_cycles(20);
+  reached = test_op_addrs[m].size() != 0;
+  if (!reached) expect_verdict[m] = VERDICT_NONE;
+  check_run(0);
+  end_moves(m);
+  check_service_state(m, $sformatf("after an abort %0d cycles behind the start", gap));
+endtask
+
+task automatic test_infield_walk_corners();
+  int m;
+  int last;
+  int outcomes[2];
+  longint last_op;
+  bit reached;
+
+  // The last memory is walked after every lower one is passed over, one per cycle, so the
+  // aborts right behind the start meet the walk while it selects
+  last = NUM_MEMS - 1;
+  m = small_mem();
+  soft_bring_up(last, "", 1'b0, 0.3, (m != last) ? m : -1);
+  outcomes = '{0, 0};
+  for (int gap = 0; gap < 24; gap++) begin
+    abort_walk_after(last, gap, reached);
+    $display("abort %0d cycles behind the start: memory %0d %s", gap, last,
+             reached ? "reached" : "not reached");
+    outcomes[reached]++;
+  end
+  $display("aborts behind the start: %0d before the first window, %0d in it", outcomes[0],
+           outcomes[1]);
+  tb_check(outcomes[1] > 0, "no abort behind the start reached the first window");
+  if (NUM_MEMS > 1)
+    tb_check(outcomes[0] > 0, "every abort behind the start came after the select");
+
+  // From the last operation of the first pass, one abort per cycle offset up to past the slide
+  if (m != last) begin
+    isolate(m);
+    set_infield_group(1);
+    start_rule_traffic(m, 0.3);
+  end
+  for (int offset = 0; offset < 24; offset++) begin
+    drain_traffic(m);
+    predict_soft(m);
+    expect_aborted(m);
+    rule_hold[m] = 1'b0;
+    clear_irq();
+    start_soft_walk();
+    wait_ops(m, first_window_ops(m));
+    last_op = infield_test_cycles[m][first_window_ops(m) - 1];
+    while (cycle_now() < last_op + offset) @(tb_cb);
+    reg_write(ra("CMD"), CMD_ABORT);
+    wait_done(4000);
+    $display("abort %0d cycles after the first pass: %0d test operations, done %0d cycles later",
+             apb.last_cycle - last_op, test_op_addrs[m].size(), irq_done_rise - apb.last_cycle);
+    check_run(0);
+    wait_cycles(20);
+    end_moves(m);
+    check_service_state(m, $sformatf("after an abort %0d cycles after the first pass", offset));
+  end
+
+  // one stuck cell with soft repair on: the row takes entry 0 and the rerun passes
+  begin
+    int addrs[$];
+    addrs.push_back(((mem_words(m) >> mem_col_bits(m)) / 4) << mem_col_bits(m) | 1);
+    load_stuck_cells(m, addrs, "walk_corners");
+  end
+  set_soft_repair(1'b1);
+  commit_idle();
+  run_soft(m);
+  tb_check(expect_verdict[m] == VERDICT_FAIL && expect_soft[m] == MEMST_SOFT_REPAIRED &&
+           olm_soft_count(m) == 1 && expect_reruns[m] == 1,
+           $sformatf("model predicts verdict %0d, soft bits 0x%0h, %0d spares and %0d reruns",
+                     expect_verdict[m], expect_soft[m], olm_soft_count(m), expect_reruns[m]));
+  expect_ops(m, window_program_ops(ALG_ROM), "walk with one soft repair");
+  set_soft_repair(1'b0);
+  commit_idle();
+
+  // A request for a row far behind, written while the last window runs, is served at the last
+  // boundary: the walk closes, runs the repair window and ends without a reopen
+  begin
+    int row;
+    int entry;
+    int from;
+    row = 2;
+    drain_traffic(m);
+    predict_soft(m);
+    clear_irq();
+    start_soft_walk();
+    rule_hold[m] = 1'b0;
+    while ((test_op_addrs[m].size() == 0 || test_op_addrs[m][$] < mem_words(m) - WINDOW_SLIDE) &&
+           irq_done_rise < 0)
+      @(tb_cb);
+    tb_check(irq_done_rise < 0, "walk ended before its last window");
+    from = test_op_addrs[m].size();
+    sw_repair_request(m, row, entry);
+    tb_check(entry == 1, "model does not take entry 1");
+    wait_swrep_done(m, row, entry);
+    wait_done(run_budget_cycles);
+    check_run(0);
+    wait_cycles(20);
+    end_moves(m);
+    tb_check(restores_in_row(m, row, from) >= 1, "no repair window at the last window");
+    expect_ops(m, 2 << mem_col_bits(m), "walk with a repair window at its last boundary");
+    check_repair_outputs(m, "after the repair window at the last boundary");
+    check_repair_words(m);
+    drain_traffic(m);
+    check_row_reads(m, row);
+    rule_hold[m] = 1'b0;
+
+    // both entries in use: refused with the repair interrupt
+    clear_irq();
+    sw_repair_free(m, row + 1, entry);
+    tb_check(entry == -1, $sformatf("model takes entry %0d with both in use", entry));
+    check_repair_outputs(m, "after a request with no free entry");
+  end
+  finish_soft_test(m);
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Pops against a full fail FIFO
+
+// The last 48 words fail their only read, so the FIFO fills and every pop lets one more read
+// issue. One run per gap from 0 to 12 cycles between pops moves the pop across the push that the
+// freed entry takes, and each log must still be the model's.
+task automatic test_fifo_pop_gaps();
+  int m;
+  int n;
+  m = small_mem();
+  n = mem_words(m);
+  bring_up();
+  isolate(m);
+  traffic_except(1 << m, 0.3);
+  load_program(0, '{uc_word(UC_ORDER_UP, '{OP_R0}, 1'b1)});
+  set_alg(ALG_RAM0);
+  commit_idle();
+  for (int gap = 0; gap <= 12; gap++) begin
+    preload_pattern(m, 0, 1'b0);
+    for (int addr = n - 48; addr < n; addr++)
+      preload_word(m, addr, random_word(mem_width(m)) |
+                            (64'd1 << $urandom_range(mem_width(m) - 1)));
+    run_prod(1, CMD_LOG, gap);
+    tb_check(expect_log.size() == 48, $sformatf("model logs %0d fails, 48 planned",
+                                                expect_log.size()));
+    $display("pop gap %0d: %0d entries in %0d cycles", gap, popped_log.size(), last_run_cycles);
+    release_mems(1 << m);
+  end
+  stop_traffic();
+  check_traffic_seen(all_mems_mask() & ~(1 << m));
+endtask
+
+//-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
   /*verilator no_inline_task*/
   return name inside {"tap_state_walk", "tap_overrun_reset", "infield_walk_aborts",
@@ -1456,7 +1623,8 @@ function automatic bit is_cov_test(string name);
                        "budget_fit_cases", "apb_register_sweep", "infield_soft_small",
                        "bira_small_cuts", "reset_sequences", "commit_burst_boundaries",
                        "infield_sw_repair_small",
-                       "first_fail_same_op", "abort_at_start"};
+                       "first_fail_same_op", "abort_at_start", "infield_walk_corners",
+                       "fifo_pop_gaps"};
 endfunction
 
 task automatic run_cov_test(string name);
@@ -1476,6 +1644,8 @@ task automatic run_cov_test(string name);
     "infield_sw_repair_small": test_infield_sw_repair_small();
     "first_fail_same_op": test_first_fail_same_op();
     "abort_at_start": test_abort_at_start();
+    "infield_walk_corners": test_infield_walk_corners();
+    "fifo_pop_gaps": test_fifo_pop_gaps();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
   $display("%s ended at cycle %0d", name, cycle_now());
