@@ -128,7 +128,7 @@ help:
 	@echo "make lint      Verilator -Wall and slang on NUM_MEMS = $(CONFIGS), and an illegal build refused,"
 	@echo "               then the same for ol_lbist (make lbist-lint) at CHAINSxCHANNELS = $(LBIST_CONFIGS)"
 	@echo "make test      the test lists on the simulator, logs in $(BUILD)/test and $(BUILD)/lbist-test"
-	@echo "               (make lbist-test runs the ol_lbist part alone)"
+	@echo "               (make lbist-test runs the ol_lbist part alone, ONLY=NAME one of its tests)"
 	@echo "make soak      SEEDS=N seeds of soak per configuration from SOAK_FIRST, logs in $(BUILD)/soak"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net, both blocks"
 	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
@@ -222,7 +222,8 @@ lbist-model-selftest:
 	$(BUILD)/model/ol_lbist_model_test
 
 lbist-test: lbist-model-selftest
-	$(LBIST_RUNNER) --rtl $(LBIST_RTL_F) --out $(BUILD)/lbist-test $(LBIST_TEST_LIST)
+	$(LBIST_RUNNER) --rtl $(LBIST_RTL_F) --out $(BUILD)/lbist-test $(if $(ONLY),--only $(ONLY)) \
+	  $(LBIST_TEST_LIST)
 
 lbist-elab: $(LBIST_ELAB_RUNS)
 
