@@ -418,9 +418,10 @@ in three phases, counted from the first datapath edge after entry or after a cap
 
 The chain-input, chain-output, lane and channel registers step at every datapath edge of every
 phase as given above. An edge after the last shift edge starts the header of a new load without
-a capture. At shift k of a load, chain c takes ``PS(R_(I+k-1))[c]``, where ``R_t`` is the ring
-after t steps from the cleared state, and the channel bits of the last two shift edges reach no
-chain. A load takes ``H + I + L`` cycles of ``scan_clk_i``.
+a capture. At shift k of a load (k from 0), chain c takes ``PS(R_(I+k-1))[c]``, where ``R_t`` is the ring
+after t steps from the cleared state, which holds the channel bits of edges 0 to t-1 of the
+initialization and shift phases. The last shift takes ``R_(I+L-2)``, so the channel bits of the
+last two shift edges reach no chain. A load takes ``H + I + L`` cycles of ``scan_clk_i``.
 
 Channel output stream
 ~~~~~~~~~~~~~~~~~~~~~
