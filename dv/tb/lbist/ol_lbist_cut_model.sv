@@ -242,6 +242,8 @@ module ol_lbist_cut_model #(
         longint k;
         k = edge_at($realtime);
         if (k < 0) pin_error("cut_scan_en_o changed between edges of clk_i");
+        else if (last_grid_pulse == k)
+          pin_error($sformatf("cut_scan_en_o changed at edge %0d, which has a pulse", k));
         else if (last_grid_pulse != k - 1)
           pin_error($sformatf("cut_scan_en_o changed at edge %0d with no pulse at the edge before",
                               k));

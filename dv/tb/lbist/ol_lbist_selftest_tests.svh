@@ -36,6 +36,7 @@ bit [31:0] actual_mirror[16];
 int st_built_length = 0;
 int unsigned st_built_seed = 0;
 longint st_run_time;
+longint st_start_edge;
 int st_runs = 0;
 
 function automatic string fault_name(int kind);
@@ -265,14 +266,144 @@ function automatic longint st_bound();
   return longint'(st_patterns()) * (st_length + st_pulses + 2 * st_settle + 2) + st_length + 64;
 endfunction
 
+// Scan pins during a run. Scan-in is compared with the model's patterns, and the responses are
+// compacted as the specification says, so that a wrong ACTUAL can be told apart from a wrong
+// response.
+bit pins_on = 1'b0;
+bit pins_check_si = 1'b0;
+bit pins_in_load;
+bit pins_final;
+int pins_interval;
+int pins_load;
+int pins_shift;
+int pins_misr_interval;
+int unsigned pins_ring;
+bit [31:0] pins_misr;
+bit [31:0] pins_signature[16];
+bit pins_unknown[16];
+int pins_si_errors;
+
+function automatic void pins_start();
+  pins_on = 1'b1;
+  pins_check_si = longint'(st_patterns() + 1) * st_length * CHAINS <= 2_000_000;
+  pins_in_load = 1'b0;
+  pins_final = 1'b0;
+  pins_load = 0;
+  pins_misr_interval = -1;
+  pins_si_errors = 0;
+  for (int i = 0; i < 16; i++) begin
+    pins_signature[i] = 32'h0;
+    pins_unknown[i] = 1'b0;
+  end
+endfunction
+
+// The first shift of an interval takes the phase shifter of the seed stepped some times, which
+// is found here from the model's own chain inputs
+function automatic void pins_start_interval();
+  int unsigned seed;
+  int unsigned ring;
+  bit found;
+  seed = st_seed[pins_interval];
+  pins_shift = 0;
+  ring = seed;
+  found = 1'b0;
+  for (int offset = 0; offset < 4 && !found; offset++) begin
+    found = 1'b1;
+    for (int c = 0; c < CHAINS; c++)
+      if (lbm_phase_shift(ring, c) != lbm_chain_in(seed, 1, c) ||
+          lbm_phase_shift(lbm_ring_step(ring), c) != lbm_chain_in(seed, 2, c))
+        found = 1'b0;
+    if (!found) ring = lbm_ring_step(ring);
+  end
+  if (!found && pins_check_si) begin
+    tb_fail($sformatf("model's chain inputs of seed 0x%08h follow no ring step of it", seed));
+    pins_check_si = 1'b0;
+  end
+  pins_ring = ring;
+endfunction
+
+function automatic void pins_new_load();
+  int previous;
+  pins_in_load = 1'b1;
+  if (pins_load == 0) begin
+    previous = -1;
+    pins_load = 1;
+    pins_interval = st_first;
+    pins_start_interval();
+  end else begin
+    previous = pins_interval;
+    if (pins_final) begin
+      tb_fail("a load after the final unload");
+      pins_on = 1'b0;
+      return;
+    end else if (pins_load < st_count[pins_interval]) begin
+      pins_load++;
+    end else if (pins_interval < st_last) begin
+      pins_interval++;
+      pins_load = 1;
+      pins_start_interval();
+    end else begin
+      pins_final = 1'b1;
+    end
+  end
+  if (previous != pins_misr_interval) begin
+    if (pins_misr_interval >= 0) pins_signature[pins_misr_interval] = pins_misr;
+    pins_misr = 32'h0;
+    pins_misr_interval = previous;
+  end
+endfunction
+
+function automatic void pins_shift_edge();
+  logic [31:0] lane;
+  if (!pins_in_load) pins_new_load();
+  if (!pins_on) return;
+  pins_shift++;
+  if (pins_check_si) begin
+    for (int c = 0; c < CHAINS; c++) begin
+      if (chain_si[c] !== 1'(lbm_phase_shift(pins_ring, c))) begin
+        pins_si_errors++;
+        if (pins_si_errors <= 4)
+          tb_fail($sformatf("chain_si_o[%0d] is %b at shift %0d of load %0d of interval %0d%s, model %0d",
+                            c, chain_si[c], pins_shift, pins_load, pins_interval,
+                            pins_final ? " (final unload)" : "", lbm_phase_shift(pins_ring, c)));
+      end
+    end
+    pins_ring = lbm_ring_step(pins_ring);
+  end
+  if (pins_misr_interval >= 0) begin
+    lane = 32'h0;
+    for (int c = 0; c < CHAINS; c++)
+      if (!st_mask[c / 32][c % 32]) lane[c % 32] = lane[c % 32] ^ chain_so[c];
+    if ($isunknown(lane)) begin
+      pins_unknown[pins_misr_interval] = 1'b1;
+      for (int l = 0; l < 32; l++) if ($isunknown(lane[l])) lane[l] = 1'b0;
+    end
+    pins_misr = lbm_misr_step(pins_misr, lane);
+  end
+endfunction
+
+always @(posedge cut_clk) begin
+  if (pins_on && rst_n === 1'b1) begin
+    if (cut_scan_en === 1'b1) begin
+      pins_shift_edge();
+    end else if (pins_in_load) begin
+      pins_in_load = 1'b0;
+      if (pins_final) begin
+        pins_signature[pins_misr_interval] = pins_misr;
+        pins_on = 1'b0;
+      end
+    end
+  end
+end
+
 // START, then wait for done by the interrupt or by polling
 task automatic st_start(output bit ended);
   bit [31:0] status;
-  longint start_edge;
   longint limit;
   longint deadline;
 
   cut.clear_counts();
+  pins_start();
   handshake_wait = 0;
   done_rise_edge = -1;
   limit = longint'(st_patterns() + 1) * (st_length * st_divide + st_pulses + 2 * st_settle + 8) +
@@ -281,7 +412,7 @@ task automatic st_start(output bit ended);
     watchdog_limit = cycle_now() + 2 * limit + 2_000;
 
   reg_write(REG_CTRL, CTRL_START);
-  start_edge = apb_access_edge;
+  st_start_edge = apb_access_edge;
   reg_read(REG_STATUS, status);
   tb_check(status_refusal(status) == 0 && status_busy(status),
            $sformatf("START refused or not busy, STATUS 0x%08h: %s", status, st_settings()));
@@ -304,7 +435,7 @@ task automatic st_start(output bit ended);
   end
   if (st_irq_enable[0]) begin
     @(posedge clk);
-    st_run_time = done_rise_edge - start_edge + 1 - handshake_wait;
+    st_run_time = done_rise_edge - st_start_edge + 1 - handshake_wait;
   end else begin
     st_run_time = -1;
   end
@@ -332,6 +463,13 @@ task automatic st_check(string what);
                        st_fail_interval));
   tb_check(status_refusal(status) == 0 && !status_iso_timeout(status) &&
            !status_rst_timeout(status), $sformatf("%s: STATUS 0x%08h", where, status));
+
+  tb_check(!pins_on, $sformatf("%s: the final unload was not seen at the pins", where));
+  for (int i = st_first; i <= st_last; i++)
+    tb_check(pins_signature[i] == st_predicted[i] && pins_unknown[i] == st_unknown[i],
+             $sformatf("%s: the responses at the pins give interval %0d the signature 0x%08h%s, model 0x%08h%s",
+                       where, i, pins_signature[i], pins_unknown[i] ? " with an X" : "",
+                       st_predicted[i], st_unknown[i] ? " with an X" : ""));
 
   for (int i = 0; i < 16; i++) begin
     reg_read(reg_actual(i), actual);
@@ -685,6 +823,8 @@ task automatic test_st_key_on();
   st_expect_clean = 100;
   st_irq_enable = IRQ_DONE | IRQ_FAIL;
   st_run("key-on run");
+  $display("START access at edge %0d, irq_done_o rose at edge %0d, %0d cycles of handshake waits",
+           st_start_edge, done_rise_edge, handshake_wait);
   $display("run_time cycles=%0d bound=%0d", st_run_time, st_bound());
   tb_check(st_bound() == 1_392_832, $sformatf("bound of the key-on run is %0d", st_bound()));
   tb_check(st_run_time > 0 && st_run_time <= st_bound(),
