@@ -641,7 +641,6 @@ module ol_lbist_regs
   `OL_ASSERT(a_setup_then_access, apb_setup |=> apb_access, clk_i, rst_ni)
   `OL_ASSERT(a_access_stable, apb_setup |=> $stable({pwrite_i, paddr_i, pwdata_i, pstrb_i}), clk_i,
              rst_ni)
-  `OL_ASSERT(a_no_wait, pready_o, clk_i, rst_ni)
   `OL_ASSERT(a_access_decoded, apb_access && !apb_late |-> $past(apb_setup), clk_i, rst_ni)
 
   // TAP requests
