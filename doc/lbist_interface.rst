@@ -444,7 +444,8 @@ zero.
 Capture and the tester protocol
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every fall of ``scan_en_i`` while ``EXT.ACTIVE`` is set starts a capture window. The tester ends
+Every fall of ``scan_en_i`` while ``EXT.ACTIVE`` is set starts a capture window. The tester gives
+at least one datapath edge between two windows. The tester ends
 a load by lowering ``scan_en_i`` while ``scan_clk_i`` is low after its last rising edge, and keeps
 both low for the window. ``cut_scan_en_o`` falls with
 ``scan_en_i``. The block synchronizes the fall into ``clk_i`` (two flops, up to three cycles),
@@ -601,8 +602,9 @@ answers with no wait state outside reset.
 "RW, busy" registers refuse writes while ``STATUS.BUSY`` is high. ``CTRL``, ``IRQ_STATUS``,
 ``IRQ_ENABLE`` and ``EXT`` stay writable. Unused bits read 0.
 
-A ``MASK`` write takes effect at once. In external mode the tester writes the masks only while
-``scan_clk_i`` is stopped, because the mask feeds the datapath on that clock.
+A ``MASK`` or ``CFG`` write takes effect at once. In external mode the tester writes them only
+while ``scan_clk_i`` is stopped, because the mask and the chain length feed the datapath on that
+clock.
 
 ``EXT`` refuses every APB write. A TAP write that sets ``ENABLE`` while ``test_mode_i`` is low
 (as synchronized) or while ``STATUS.BUSY`` is high is refused and changes nothing, including
