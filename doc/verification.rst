@@ -2643,7 +2643,10 @@ fixed.
      - passing
    * - ``fifo_pop_gaps``
      - 1, 16
-     - A single read element over the small memory whose last 48 words fail, with fail logging,
+     - First, right after power-up, a logging run with the retention option over two retention
+       cells in neighbouring words, so the first entry of the FIFO is a retention fail with a
+       second one behind it, and the marks must be the model's. Then a single read element over
+       the small memory whose last 48 words fail, with fail logging,
        so the fail FIFO fills and each pop frees room for one more read. Thirteen runs pop with
        0 to 12 cycles between pops, which moves a pop across the push of the sixteenth entry,
        and each popped log must be the model's.

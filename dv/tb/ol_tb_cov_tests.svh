@@ -1586,19 +1586,39 @@ endtask
 //-------------------------------------------------------------------------------------------------
 // Pops against a full fail FIFO
 
-// The last 48 words fail their only read, so the FIFO fills and every pop lets one more read
+// The first logged fails after reset come from two retention cells in neighbouring words, so the
+// first entry heads the FIFO with a second one behind it and both carry the retention mark. Then
+// the last 48 words fail their only read, so the FIFO fills and every pop lets one more read
 // issue. One run per gap from 0 to 12 cycles between pops moves the pop across the push that the
 // freed entry takes, and each log must still be the model's.
 task automatic test_fifo_pop_gaps();
   int m;
   int n;
+  string lines[$];
   m = small_mem();
   n = mem_words(m);
   bring_up();
   isolate(m);
   traffic_except(1 << m, 0.3);
-  load_program(0, '{uc_word(UC_ORDER_UP, '{OP_R0}, 1'b1)});
+  check_retention_marks = 1'b1;
+
+  // retention entries first
+  lines.push_back($sformatf("%0d ret 0x%0h.0 1 2000", m, n / 2));
+  lines.push_back($sformatf("%0d ret 0x%0h.0 1 2000", m, n / 2 + 1));
+  write_fault_list(scratch_path("fifo_retention"), lines);
+  load_faults(scratch_path("fifo_retention"));
+  load_program(0, '{uc_word(UC_ORDER_UP, '{OP_W0}, 1'b1)});
   set_alg(ALG_RAM0);
+  set_ret_delay(3000);
+  commit_idle();
+  run_prod(1, CMD_RETENTION | CMD_LOG, 4);
+  foreach (expect_log[i]) $display("model log %0d: %s", i, log_text(expect_log[i]));
+  tb_check(expect_log.size() == 2 && expect_log[0].retention && expect_log[1].retention,
+           $sformatf("model logs %0d fails, two retention fails planned", expect_log.size()));
+  release_mems(1 << m);
+  clear_faults();
+
+  load_program(0, '{uc_word(UC_ORDER_UP, '{OP_R0}, 1'b1)});
   commit_idle();
   for (int gap = 0; gap <= 12; gap++) begin
     preload_pattern(m, 0, 1'b0);
