@@ -1,0 +1,376 @@
+Olivenite logic BIST verification
+=================================
+
+We verify ``ol_lbist`` at the top level with a SystemVerilog testbench, ``tb_lbist``, in the
+three builds 64x4 (the default), 32x1 and 128x8, written ``CHAINSxCHANNELS``. Expected values
+come from the C reference model of the block (``dv/model/ol_lbist_model.c``), which the simulator
+calls through DPI-C, and never from the RTL. The core under test (CUT) behind the scan pins is a
+testbench model of its own. It implements the same capture rule as the reference model, but it
+was written apart from it and steps on the pins, so a signature only matches when the block
+loads the patterns, times the pulses and compacts the responses as the interface specification
+says.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/lbist/tb_lbist.sv``
+     - Top module: clocks, the block, the CUT model, the SoC handshakes, the tester pins, the
+       handshake and interrupt monitor for the run-time figure, the watchdog and test selection
+   * - ``dv/tb/lbist/ol_lbist_host.svh``
+     - APB and JTAG host tasks, resets, the register map and the reference model's imports
+   * - ``dv/tb/lbist/ol_lbist_cut_model.sv``, ``dv/tb/lbist/ol_lbist_cut.c``
+     - The CUT: timing, pin checks and pulse counts in SystemVerilog, chains and capture logic
+       in C
+   * - ``dv/tb/lbist/ol_lbist_selftest_tests.svh``
+     - Self-test runs against the model, and the scan-pin monitor
+   * - ``dv/tb/lbist/ol_lbist_control_tests.svh``
+     - Handshakes, time-outs, aborts, refusals, resets, the TAP and external mode
+   * - ``dv/tb/lbist/tb_lbist.f``
+     - File list of the testbench, read after ``rtl/ol_lbist.f``
+   * - ``dv/tests/lbist_tests.list``
+     - Test list: ``NAME CONFIG SEED``, then ``known REASON`` or ``expect-error TEXT``
+
+``clk_i`` has a period of 15.625 ns (7.812 ns high, 7.813 ns low) and its rising edge n falls at
+7.813 ns + n·15.625 ns, which ``cycle_now()`` turns back into n. TCK runs at 62.5 ns plus up to
+0.4 ns drawn from the seed, at a random phase. The host releases ``rst_ni`` and ``trst_ni`` at a
+random point of the ``clk_i`` cycle, away from its edges.
+
+The bench reads ``+test=NAME`` and ``+seed=N``, seeds ``$urandom`` with N and hands the name to
+``run_selftest_test`` and then to ``run_control_test``. A name that neither knows fails the run.
+The watchdog ends the run with ``TEST FAILED`` once ``cycle_now()`` passes ``watchdog_limit``,
+which the tests raise for long runs. The last line is ``TEST PASSED`` only if no check failed and
+the CUT model reported no pin error. Each failure prints a ``TEST FAILED:`` line with the cycle
+and an ``$error``, so the simulator exits with 1 as well.
+
+Host tasks
+~~~~~~~~~~
+
+The tests of both files share these tasks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Use
+   * - ``reg_write(addr, data, expect_err, strb)``, ``reg_read(addr, data, expect_err)``,
+       ``reg_expect(addr, expected, mask, what)``
+     - One APB transfer with no wait state, checking ``pslverr_o``. The request changes at
+       the falling edge of ``clk_i`` and the response is read 1 ns after it, and
+       ``apb_access_edge`` holds the edge that completed the access phase.
+   * - ``jtag_write``, ``jtag_read``, ``jtag_access``, ``jtag_poll``, ``jtag_reset_tap``,
+       ``jtag_select``
+     - Register accesses through the TAP with the ``ol_mbist`` access word, the result in
+       ``jtag_rdata`` and the ready, overrun, error and reset flags
+   * - ``power_up``, ``assert_rst``, ``release_rst``, ``check_pready_rise``
+     - Resets, and ``pready_o`` rising at the second edge after the release
+   * - ``wait_idle``
+     - Poll ``STATUS`` until ``BUSY`` and ``PENDING`` are both clear
+   * - ``tb_fail``, ``tb_check``, ``cycle_now``, ``wait_cycles``
+     - Failure reporting and time
+
+The CUT model
+-------------
+
+The CUT has N chains of L cells, where N is ``CHAINS`` and L is set by the test, up to 4,096.
+Cell (c, x) is cell x of chain c, with cell 0 next to the scan-in ``chain_si_o[c]`` and cell L-1
+driving ``chain_so_i[c]``. Its global index is g = c·L + x, and the CUT has C = N·L cells.
+
+Capture logic
+~~~~~~~~~~~~~
+
+The capture logic is drawn from a nonzero 32-bit CUT seed with xorshift32. Each draw updates the
+state s (unsigned, 32 bits) and returns it::
+
+    s ^= s << 13
+    s ^= s >> 17
+    s ^= s << 5
+
+For g from 0 to C-1 in order, four draws give the gate type t = next() mod 8 and its inputs
+a = next() mod C, b = next() mod C and d = next() mod C. Cell g captures gate t of cells a, b
+and d, and an input may be the cell itself:
+
+.. list-table::
+   :header-rows: 1
+
+   * - t
+     - Gate
+     - t
+     - Gate
+   * - 0
+     - AND(a, b)
+     - 4
+     - NOR(a, b)
+   * - 1
+     - OR(a, b)
+     - 5
+     - XNOR(a, b)
+   * - 2
+     - XOR(a, b)
+     - 6
+     - AND(a, b, d)
+   * - 3
+     - NAND(a, b)
+     - 7
+     - XOR(a, b, d)
+
+Cells hold 0, 1 or X. An AND with a 0 input gives 0 and an OR with a 1 input gives 1, whatever
+the other inputs hold. Otherwise any X input makes the output X. An XOR with an X input is X, and
+the inverse of X is X.
+
+Pulses
+~~~~~~
+
+A rising edge of ``cut_clk_o`` with ``cut_scan_en_o`` high is a shift. Every cell takes the
+value of its neighbour towards scan-in, and cell 0 takes ``chain_si_o[c]``. A rising edge with
+``cut_scan_en_o`` low is a capture, in which every cell takes its gate's value computed from the
+values before the edge, all at once. Functional cycles are captures too. The pins are read as
+they stood before the edge, and ``chain_so_i`` changes after it, as a flip-flop's output would.
+
+A capture pulse is at speed when it comes exactly one ``clk_i`` period after the pulse before
+it, of whatever kind. The model decides this from the times of the pulses, not from the
+configuration. In a self-test burst the first pulse follows the last shift by S+1 periods and
+is never at speed, and pulses 2 to P are. A burst of one pulse therefore launches nothing.
+
+When the SoC side acknowledges a CUT reset, every cell becomes 0. A new chain length or CUT seed
+sets every cell to X.
+
+Faults
+~~~~~~
+
+A test places faults on single cells. They act only at capture pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Code
+     - At a capture pulse, cell g captures
+   * - stuck-at-0, stuck-at-1
+     - 0, 1
+     - 0 or 1 whatever its gate gives
+   * - slow-to-rise
+     - 2
+     - 0 when the pulse is at speed, the cell holds 0 and its gate gives 1, otherwise its
+       gate's value
+   * - slow-to-fall
+     - 3
+     - 1 when the pulse is at speed, the cell holds 1 and its gate gives 0, otherwise its
+       gate's value
+   * - X source
+     - 4
+     - X
+
+The reference model uses the same codes.
+
+Implementation
+~~~~~~~~~~~~~~
+
+``ol_lbist_cut.c`` holds the chains, the gates and the faults. A shift moves a common offset
+instead of every cell, so it costs one write per chain, and a capture evaluates every gate once.
+The key-on run (64 chains of 128 cells, 10,240 patterns) takes about 15 s in the simulator in
+all. The SystemVerilog module decides shift or capture and at speed, calls the C functions and
+drives ``chain_so_i`` with a nonblocking assignment. It also exports the capture gate of every
+cell, and each test compares it with the model's ``lbm_cut_gate`` whenever the CUT is rebuilt
+(every cell up to 65,536 cells, and 4,096 cells spread over a larger CUT).
+
+Pin checks
+~~~~~~~~~~
+
+The CUT model checks the scan pins on every run of the suite, control tests included. Each
+violation is an ``$error`` starting with ``CUT pins:``. The model learns the ``clk_i`` grid from
+its first two edges, and an event within 2 ps of an edge counts as at that edge. No check applies
+while ``rst_ni`` is low, and an event in reset does not start one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Error
+   * - Every ``cut_clk_o`` pulse is high for at least half a ``clk_i`` period, less 2 ps
+       (the high phase of ``clk_i`` is 7.812 ns)
+     - ``cut_clk_o pulse of N ns``
+   * - ``cut_clk_o`` and, at a pulse, ``cut_scan_en_o`` are known
+     - ``cut_clk_o unknown``, ``cut_scan_en_o unknown at a pulse``
+   * - Outside external mode, ``cut_scan_en_o`` changes only at the ``clk_i`` edge right after
+       a pulse, and that edge has no pulse
+     - ``changed between edges``, ``with no pulse at the edge before``, ``which has a pulse``,
+       ``pulse at the edge where cut_scan_en_o changed``
+   * - The next pulse of any kind comes at least S periods after a change of
+       ``cut_scan_en_o``, in every mode
+     - ``pulse N ns after a change of cut_scan_en_o``
+   * - Outside external mode, every ``clk_i`` edge has a pulse while ``iso_ack_i`` is low
+     - ``clk_i edge without a cut_clk_o pulse while iso_ack_i is low``
+   * - ``iso_req_o`` falls only after a CUT reset handshake (request and acknowledge both high
+       at an edge) that followed the last edge without a pulse
+     - ``iso_req_o fell with no CUT reset handshake``
+   * - A group of capture pulses at consecutive edges that starts and ends at an edge without
+       a pulse has exactly P pulses, unless ``iso_req_o`` was low or ``cut_rst_req_o`` high in
+       it (the functional clock restarting)
+     - ``capture burst of N pulses, P is P``
+
+External mode is marked by ``cut_external``, which the tests that enter it raise. Shift pulses
+of ``scan_clk_i`` fall between the ``clk_i`` edges there, so a tester must keep its edges more
+than 2 ps away from those of ``clk_i``.
+
+The model also counts, from ``clear_counts``: shift pulses, loads (runs of shift pulses closed by
+a capture) with their shortest and longest, capture bursts, and the shortest and longest spacing
+of two shift pulses within a load in ``clk_i`` edges. A self-test run that is not aborted must
+show ΣT + 1 loads of exactly L shifts (T loads and the final unload), ΣT bursts and, for L > 1,
+every shift spacing equal to D.
+
+Each check was seen to fire on a hand-made pin sequence in a scratch bench: a 3 ns pulse, a
+stopped edge with ``iso_ack_i`` low, a scan-enable change with no pulse before it, one between
+edges and one at a pulse, a pulse S-1 periods after a change, bursts of P+1 and P-1 pulses, and
+``iso_req_o`` falling without a CUT reset. Two clean runs (L 3, T 4, P 2, S 2, D 1 and L 2, T 3,
+P 4, S 7, D 4) gave no error and the expected counts, and violations made while ``rst_ni`` was
+low gave none.
+
+SoC side and tester
+~~~~~~~~~~~~~~~~~~~
+
+A handshake responder in ``tb_lbist.sv`` raises each acknowledge a few cycles after its request
+and lowers it a few cycles after the request falls. When the CUT reset acknowledge rises it sends
+a one-cycle pulse to the CUT model, which resets every cell. The tester pins are held low, with
+``test_mode_i`` low, in the self-test tests.
+
+Scan-pin monitor
+~~~~~~~~~~~~~~~~
+
+During every self-test run the bench follows the scan pins on its own. At each shift it compares
+``chain_si_o`` with the model's pattern (``lbm_chain_in`` aligned once per interval, then
+``lbm_ring_step`` and ``lbm_phase_shift``), for runs of up to 2,000,000 chain bits. It compacts
+the responses seen at ``chain_so_i`` into one signature per interval, with the lanes and the
+static mask of the specification and ``lbm_misr_step``. A run then checks three things apart:
+the patterns at the pins, the signatures of the responses at the pins against the model (which
+tests the CUT model and the capture timing), and ``ACTUAL`` against the model (which adds the
+block's compactor and MISR).
+
+Reference model
+---------------
+
+The tests configure the model with the run's N, K, L, P, S, D, static mask and CUT seed
+(``lbm_configure``), place the same faults in it as in the CUT model, load the interval table
+and run the intervals from ``FIRST`` to ``LAST`` (``lbm_run``). The model gives each interval's
+signature, whether an X reached it, the verdict and the first failing interval.
+
+Self-test tests
+---------------
+
+Every self-test run goes the same way. The test draws the settings from the seed, builds the
+CUT, runs the model three times (without faults, with faults, and with the chosen ``EXPECTED``
+values), programs ``CFG``, ``RANGE``, the four ``MASK`` words and the table over APB, clears
+``IRQ_STATUS``, sets ``IRQ_ENABLE`` (both enables in four runs of five, a random value
+otherwise) and writes START. It waits for ``irq_done_o``, or polls ``STATUS`` when done is not
+enabled. ``EXPECTED`` of an interval is its fault-free signature in 60% of the intervals, its
+faulty signature in 25% and the faulty one with a bit flipped in 15%, so that runs pass and fail
+at any interval. After the run the test checks:
+
+- ``STATUS``: ``BUSY`` clear, ``VERDICT``, ``FAIL_VALID`` and ``FAIL_INTERVAL`` as the model
+  gives, no refusal and no time-out,
+- ``ACTUAL`` of every interval of the run equal to the model's, and of every other interval
+  unchanged,
+- ``IRQ_STATUS`` with done and with fail exactly for a failing verdict, and both interrupt
+  outputs as status AND enable,
+- ``CFG`` and the ``MASK`` words read back as written, with the bits of absent chains 0,
+- the scan-pin monitor and the CUT model's counts as above, and no pin error,
+- at D = 1 with done enabled, the run time within ``T·(L + P + 2S + 2) + L + 64``.
+
+The test then waits for ``PENDING`` to clear before the next run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Test
+     - Runs
+     - Covers
+   * - ``st_smoke``
+     - One fault-free run at the reset configuration (L 128, P 2, S 2, D 1), intervals 0 and 1
+       of 3 and 2 patterns
+     - bring-up, all three builds
+   * - ``st_sweep_len1``, ``_len2``, ``_len3``, ``_len128``
+     - Every P from 1 to 4, S of 1 and 7 and D of 1, 2, 4 and 8 at one chain length, 32 runs.
+       In three runs of five, one to three faults of one kind drawn from stuck-at-0,
+       stuck-at-1, slow-to-rise and slow-to-fall. Random ranges, tables and masks.
+     - shift divide, settle, burst length, chain lengths 1, 2, 3 and 128
+   * - ``st_fault_sa0``, ``_sa1``, ``_str``, ``_stf``
+     - Eight runs of one to four faults of one kind, at L of 1, 2, 3 or 128 and random P, S
+       and D (P from 2 for transition faults)
+     - each fault kind, verdict and first failing interval
+   * - ``st_at_speed``
+     - Four transition faults that the model catches at speed and that the model with at-speed
+       pulses off leaves at the fault-free signatures, each run at P of 2 to 4 (must fail) and
+       again at P = 1 (must pass)
+     - launch-on-capture at speed, burst spacing
+   * - ``st_x_masked``
+     - Six runs with an X source whose cone over P-1 capture pulses (found from the CUT's
+       fanout) is masked in ``MASK``, half of them with a stuck-at fault as well. The model must
+       report no X in any signature.
+     - static mask, X blocking
+   * - ``st_x_unmasked``
+     - An X source on an observed chain (L 3, P 1). The model must see the X in both
+       signatures, and the MISR's assertion ``a_lanes_known`` must fire (``expect-error``).
+     - the MISR's X assertion
+   * - ``st_intervals``
+     - Four to six intervals in one run, then each interval alone, then the whole run twice
+       more without a reset. Every signature must equal the model's and the first run's.
+     - LR-03
+   * - ``st_len1``
+     - Eight runs with single-cell chains, one of a single interval, at random P, S and D, every
+       second one with faults
+     - LR-01
+   * - ``st_len4096``
+     - One run of 4,096-cell chains, two intervals of up to two patterns, two faults
+     - longest chain
+   * - ``st_key_on``
+     - The key-on run: 16 intervals of 640 patterns, L 128, P 2, S 2, D 1, no faults
+     - run-time target
+
+Every scan-pin check of the CUT model is active in all of these runs, and the counts are checked
+after each of them.
+
+Run-time target
+~~~~~~~~~~~~~~~
+
+The run time is counted in ``clk_i`` cycles from the cycle of the START access phase to the
+cycle in which ``irq_done_o`` rises, so it is d - a + 1 for a START access completed at edge a
+and ``irq_done_o`` rising at edge d. From this the monitor takes away, for each request of the
+run, the edges from the one at which the request rose to the one at which its acknowledge was
+first sampled high. The pins are read at each rising edge before any register changes, so a
+request read high at edge k first rose at edge k-1. ``st_key_on`` prints the figure as
+``run_time cycles=N bound=1392832`` and fails above the bound. Every other run at D = 1 with done
+enabled is held to the bound of its own T, L, P and S.
+
+Running the tests
+-----------------
+
+``make lbist-test`` runs the list through ``dv/tests/run.py`` on eight cores, with the
+simulator's command line from ``tools/tools.mk``. A run by hand gives ``+test=NAME`` and
+``+seed=N`` to the same command, with ``-GCHAINS`` and ``-GCHANNELS`` of its build.
+
+The self-test part of the list (29 runs) takes about 26 s of wall-clock time on eight cores, of
+which ``st_key_on`` takes 16 s and every other run 1 to 4 s.
+
+Results
+-------
+
+The self-test list was run on the RTL of commit ``a0aecaa`` with the reference model of commit
+``83f9030``. Every run failed at its first shift. At shift 1 of an interval with seed s the block
+drives ``chain_si_o`` with PS(s), while the model's ``lbm_chain_in`` and signatures take PS(step(s)),
+one ring step further. The block agrees with the register description of the specification (the
+seed edge loads PS(seed) into the chain-input register, which the first shift then takes) and
+with "cell x holds the bit of shift k = L-1-x", which counts shifts from 0. The model follows
+the formula PS(step^((m-1)L+k)(s)) with k counted from 1. Until one of the two changes, the list
+marks these runs as known, and ``st_x_unmasked`` fails because the scan-in check reports the
+difference before the MISR's assertion fires.
+
+To see what lies behind that difference, a scratch copy of the bench wrote each ``SEED`` as
+``lbm_ring_step`` of the model's seed. All 29 runs then passed, ``st_x_unmasked`` with the
+expected ``a_lanes_known`` error as its first error. The key-on run took 1,372,302 cycles
+(START at edge 255, ``irq_done_o`` rising at edge 1,372,569, 13 cycles of handshake waits),
+within the bound of 1,392,832, which is 134 cycles per pattern (L + P + 2S) and 142 more.
