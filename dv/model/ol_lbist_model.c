@@ -88,6 +88,7 @@ static struct {
   /* External datapath */
   int ext_position;
   uint32_t ext_ring;
+  uint64_t ext_chain_in[2];
   uint64_t ext_chain_out[2];
   uint64_t ext_chain_out_unknown[2];
   uint32_t ext_lane;
@@ -566,9 +567,9 @@ static int observed_static(int chain)
   return !((lbm.mask[chain >> 5] >> (chain & 31)) & 1u);
 }
 
-/* Load up to 64 patterns from the ring, one per pattern bit. At shift k of a load each chain
-   takes the phase shifter output of the ring as it stands after k steps, so the cell x of the
-   chain gets the bit of shift L - x. */
+/* Load up to 64 patterns, one per pattern bit. Each shift takes PS of the ring before the
+   ring steps, because the chain-input register lags the ring by one edge. The first shift of
+   an interval thus takes PS(seed), and cell x gets shift L - 1 - x. */
 static uint32_t load_slice(uint32_t ring, int patterns)
 {
   int pattern;
@@ -580,13 +581,13 @@ static uint32_t load_slice(uint32_t ring, int patterns)
   memset(lbm.work.value, 0, (size_t)lbm.cells * sizeof(uint64_t));
   memset(lbm.work.unknown, 0, (size_t)lbm.cells * sizeof(uint64_t));
   for (pattern = 0; pattern < patterns; pattern++) {
-    for (shift = 1; shift <= length; shift++) {
-      uint64_t *cell = &lbm.work.value[length - shift];
+    for (shift = 0; shift < length; shift++) {
+      uint64_t *cell = &lbm.work.value[length - 1 - shift];
 
-      ring = ring_step(ring);
       phase_shift_all(ring, chain_in);
       for (chain = 0; chain < lbm.chains; chain++)
         cell[chain * length] |= ((chain_in[chain >> 6] >> (chain & 63)) & 1u) << pattern;
+      ring = ring_step(ring);
     }
   }
   return ring;
@@ -681,7 +682,7 @@ int lbm_chain_in(unsigned int seed, int shift, int chain)
     complain("shift or chain out of range");
     return LBM_ERR_RANGE;
   }
-  for (i = 0; i < shift; i++)
+  for (i = 1; i < shift; i++)
     ring = ring_step(ring);
   return phase_shift(ring, chain);
 }
@@ -847,6 +848,7 @@ int lbm_ext_begin(void)
     return LBM_ERR_NOT_CONFIGURED;
   lbm.ext_position = 0;
   lbm.ext_ring = 0;
+  memset(lbm.ext_chain_in, 0, sizeof lbm.ext_chain_in);
   memset(lbm.ext_chain_out, 0, sizeof lbm.ext_chain_out);
   memset(lbm.ext_chain_out_unknown, 0, sizeof lbm.ext_chain_out_unknown);
   lbm.ext_lane = 0;
@@ -904,7 +906,6 @@ int lbm_ext_edge(unsigned int channel_in, unsigned int *channel_out, unsigned in
   int phase;
   int chain;
   int channel;
-  uint64_t chain_in[2];
   uint64_t chain_out[2] = {0, 0};
   uint64_t chain_out_unknown[2] = {0, 0};
   uint32_t lane;
@@ -915,9 +916,7 @@ int lbm_ext_edge(unsigned int channel_in, unsigned int *channel_out, unsigned in
   position = lbm.ext_position;
   phase = position < header ? 0 : position < header + init ? 1 : 2;
 
-  /* Chain-input register and the CUT shift. The chain takes the register as loaded at this
-     edge, from the ring before it. */
-  phase_shift_all(lbm.ext_ring, chain_in);
+  /* CUT shift from the chain-input register before the edge */
   if (phase == 2) {
     int length = lbm.length;
     int slot;
@@ -930,10 +929,11 @@ int lbm_ext_edge(unsigned int channel_in, unsigned int *channel_out, unsigned in
     lbm.cut_offset = (lbm.cut_offset + length - 1) % length;
     for (chain = 0; chain < lbm.chains; chain++) {
       slot = chain * length + lbm.cut_offset;
-      lbm.cut.value[slot] = (chain_in[chain >> 6] >> (chain & 63)) & 1u;
+      lbm.cut.value[slot] = (lbm.ext_chain_in[chain >> 6] >> (chain & 63)) & 1u;
       lbm.cut.unknown[slot] = 0;
     }
   }
+  phase_shift_all(lbm.ext_ring, lbm.ext_chain_in);
 
   /* Lane and channel registers, from the registers and codes before the edge */
   fold_lanes(&lane, &lane_unknown);
@@ -1098,9 +1098,10 @@ static int insert_row(uint64_t *row, int rhs, int *rank)
 }
 
 /* The load's ring is cleared in the header, and step t (1 to I + L) at load edge H + t - 1
-   injects variables (t - 1) K to t K - 1. Cell x after the load holds the bit of shift L - x,
-   so its chain's phase shifter output of R_t with t = I + L - 1 - x. The ring stages are kept
-   in 32 rotating slots of the forms array, stage i at slot (base + i) % 32. */
+   injects variables (t - 1) K to t K - 1. Cell x after the load holds the bit of shift
+   L - 1 - x, which is its chain's phase shifter output of R_t with t = I + L - 2 - x, so the
+   last two steps reach no cell. The ring stages are kept in 32 rotating slots of the forms
+   array, stage i at slot (base + i) % 32. */
 int lbm_cube_encode(void)
 {
   int words = lbm.words;
@@ -1135,7 +1136,7 @@ int lbm_cube_encode(void)
   memset(lbm.forms, 0, 32 * (size_t)words * sizeof(uint64_t));
   for (i = 0; i < lbm.variables; i++)
     lbm.pivot_of[i] = -1;
-  for (t = 1; t < init + length && consistent; t++) {
+  for (t = 1; t <= init + length - 2 && consistent; t++) {
     uint64_t *feedback;
     int channel;
 
@@ -1157,8 +1158,8 @@ int lbm_cube_encode(void)
       stage[variable >> 6] ^= (uint64_t)1 << (variable & 63);
     }
 
-    if (t >= init) {
-      int cell = init + length - 1 - t;
+    if (t >= init - 1) {
+      int cell = init + length - 2 - t;
       int n;
 
       for (n = lbm.care_start[cell]; n < lbm.care_start[cell + 1] && consistent; n++) {

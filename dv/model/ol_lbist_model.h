@@ -81,7 +81,8 @@ unsigned int lbm_misr_step(unsigned int misr, unsigned int lane);
    or a negative error. */
 int lbm_signature(unsigned int seed, int count, unsigned int *signature);
 
-/* The value chain c takes at shift k of an interval, counted from 1 across its loads */
+/* The value chain c takes at shift k of an interval, counted from 1 across its loads. Shift 1
+   takes PS(seed). */
 int lbm_chain_in(unsigned int seed, int shift, int chain);
 
 /* Interval table entry i (0 to 15), as SEED, COUNT and EXPECTED */

@@ -48,6 +48,10 @@ static struct {
   int input[REF_MAX_CELLS][3];
   int fault[REF_MAX_CELLS];
   int value[REF_MAX_CELLS];
+  int held_x_rise;
+  int gate_x_rise;
+  int held_x_fall;
+  int gate_x_fall;
 } ref;
 
 static uint32_t ref_ring_step(uint32_t ring)
@@ -174,9 +178,13 @@ static void ref_capture(void)
         break;
       case LBM_SLOW_TO_RISE:
         next[g] = at_speed && held == 0 && gate == 1 ? 0 : gate;
+        ref.held_x_rise += at_speed && held == REF_X && gate == 1;
+        ref.gate_x_rise += at_speed && held == 0 && gate == REF_X;
         break;
       case LBM_SLOW_TO_FALL:
         next[g] = at_speed && held == 1 && gate == 0 ? 1 : gate;
+        ref.held_x_fall += at_speed && held == REF_X && gate == 0;
+        ref.gate_x_fall += at_speed && held == 1 && gate == REF_X;
         break;
       case LBM_X_SOURCE:
         next[g] = REF_X;
@@ -195,25 +203,27 @@ static void ref_capture(void)
    lane register holds a response of one of the interval's own unloads. */
 static uint32_t ref_signature(uint32_t seed, int count, int *unknown)
 {
+  int chain_in[128];
   int chain_out[128];
   int chain_out_valid = 0;
   uint32_t lane = 0;
   uint32_t lane_unknown = 0;
   int lane_valid = 0;
   uint32_t misr = 0;
-  uint32_t ring = ref_ring_step(seed);
+  uint32_t ring = seed;
   int load;
   int shift;
   int c;
   int x;
 
   *unknown = 0;
+  memset(chain_in, 0, sizeof chain_in);
   memset(chain_out, 0, sizeof chain_out);
-  for (load = 1; load <= count + 1; load++) {
-    int edges = load <= count ? ref.length : ref.length + 2;
+  for (load = 0; load <= count + 1; load++) {
+    int edges = load == 0 ? 1 : load <= count ? ref.length : ref.length + 2;
 
     for (shift = 0; shift < edges; shift++) {
-      int is_shift = shift < ref.length;
+      int is_shift = load > 0 && shift < ref.length;
       uint32_t next_lane = 0;
       uint32_t next_unknown = 0;
 
@@ -237,16 +247,19 @@ static uint32_t ref_signature(uint32_t seed, int count, int *unknown)
         int *cells = &ref.value[c * ref.length];
 
         chain_out[c] = is_shift ? cells[ref.length - 1] : 0;
-        if (!is_shift)
-          continue;
-        for (x = ref.length - 1; x > 0; x--)
-          cells[x] = cells[x - 1];
-        cells[0] = ref_phase_shift(ring, c);
+        if (is_shift) {
+          for (x = ref.length - 1; x > 0; x--)
+            cells[x] = cells[x - 1];
+          cells[0] = chain_in[c];
+        }
+        chain_in[c] = ref_phase_shift(ring, c);
       }
-      if (is_shift)
+
+      /* The seed edge steps the ring from the seed, the flush edges leave it */
+      if (is_shift || load == 0)
         ring = ref_ring_step(ring);
     }
-    if (load <= count)
+    if (load >= 1 && load <= count)
       ref_capture();
   }
   return misr;
@@ -520,7 +533,8 @@ static void test_run(void)
 
   both_configure(64, 4, 8, 2, no_mask, 1234);
   for (shift = 1; shift <= 20; shift++) {
-    ring = ref_ring_step(ring);
+    if (shift > 1)
+      ring = ref_ring_step(ring);
     if (shift == 1 || shift == 9 || shift == 20) {
       char label[64];
 
@@ -529,6 +543,14 @@ static void test_run(void)
       snprintf(label, sizeof label, "chain 6 at shift %d of seed 0x11", shift);
       expect(label, lbm_chain_in(0x11u, shift, 6), ref_phase_shift(ring, 6));
     }
+  }
+  {
+    const unsigned char *tap = lbm_table_ps_tap[6];
+    uint32_t one_tap = 1u << tap[2];
+    uint32_t two_taps = (1u << tap[0]) | (1u << tap[1]);
+
+    expect("first shift of a seed with one tap of chain 6", lbm_chain_in(one_tap, 1, 6), 1);
+    expect("first shift of a seed with two taps of chain 6", lbm_chain_in(two_taps, 1, 6), 0);
   }
   lbm_signature(0x11u, 10, &first);
   lbm_signature(0x33u, 12, &third);
@@ -683,6 +705,130 @@ static void test_last_bit(void)
   expect("channel_out zero after the first edge from entry", ext_edge(1, NULL), 0);
 }
 
+/* Ring after t steps from the cleared state, with the channel bits of initialization and
+   shift edges 0 to t - 1 injected */
+static uint32_t ref_ext_ring(const unsigned int *bits, int channels, int t)
+{
+  int log2_channels = channels == 1 ? 0 : channels == 2 ? 1 : channels == 4 ? 2 : 3;
+  uint32_t ring = 0;
+  int step;
+  int k;
+
+  for (step = 0; step < t; step++) {
+    ring = ref_ring_step(ring);
+    for (k = 0; k < channels; k++)
+      ring ^= ((bits[step] >> k) & 1u) << lbm_table_inj_stage[log2_channels][k];
+  }
+  return ring;
+}
+
+/* A capture from a state of 0, 1 and X with transition faults on half the cells, cell by cell
+   against the scalar CUT. A transition fault acts only on a held 0 or 1 and a gate value of
+   exactly 1 or 0, so an X on either side passes the gate value through. */
+static void test_capture_x(uint32_t seed)
+{
+  static const uint32_t no_mask[4] = {0, 0, 0, 0};
+  enum { CHAINS = 32, LENGTH = 16 };
+  uint32_t state = seed;
+  int round;
+  int wrong = 0;
+  int chain;
+  int cell;
+
+  both_configure(CHAINS, 4, LENGTH, 4, no_mask, seed);
+  for (chain = 0; chain < CHAINS; chain++)
+    for (cell = 0; cell < LENGTH; cell += 2)
+      both_fault(chain % 2 ? LBM_SLOW_TO_FALL : LBM_SLOW_TO_RISE, chain, cell + (chain / 2) % 2);
+  ref.held_x_rise = 0;
+  ref.gate_x_rise = 0;
+  ref.held_x_fall = 0;
+  ref.gate_x_fall = 0;
+  lbm_ext_begin();
+  for (round = 0; round < 20; round++) {
+    for (chain = 0; chain < CHAINS; chain++) {
+      for (cell = 0; cell < LENGTH; cell++) {
+        int value = (int)(xorshift32(&state) % 3);
+
+        ref.value[chain * LENGTH + cell] = value;
+        lbm_cut_set_cell(chain, cell, value);
+      }
+    }
+    lbm_ext_capture();
+    ref_capture();
+    for (chain = 0; chain < CHAINS; chain++)
+      for (cell = 0; cell < LENGTH; cell++)
+        wrong += lbm_cut_cell(chain, cell) != ref.value[chain * LENGTH + cell];
+  }
+  expect("captures from 0, 1 and X: cells unlike the scalar CUT", wrong, 0);
+  expect("slow-to-rise met a held X under a rising gate", ref.held_x_rise > 0, 1);
+  expect("slow-to-rise met a gate X over a held 0", ref.gate_x_rise > 0, 1);
+  expect("slow-to-fall met a held X under a falling gate", ref.held_x_fall > 0, 1);
+  expect("slow-to-fall met a gate X over a held 1", ref.gate_x_fall > 0, 1);
+}
+
+/* Drive one load of random channel bits and check that cell x of chain c holds
+   PS(R_(I+L-2-x))[c], then flip the bits of the last two shift edges and check that no cell
+   changes. Loads follow a capture or another load. */
+static void test_ext_load(int chains, int channels, int length, uint32_t seed)
+{
+  unsigned int bits[4200];
+  unsigned int cells[128];
+  uint32_t state = seed;
+  int header;
+  int init;
+  int load;
+  int edge;
+  int chain;
+  int cell;
+  int wrong;
+  int changed;
+  char label[120];
+
+  lbm_configure(chains, channels, length, 2, 2, 1, 0, 0, 0, 0, 11);
+  header = lbm_ext_header_edges();
+  init = lbm_ext_init_edges();
+  lbm_ext_begin();
+  for (load = 0; load < 3; load++) {
+    for (edge = 0; edge < init + length; edge++)
+      bits[edge] = xorshift32(&state) & ((1u << channels) - 1);
+    for (edge = 0; edge < header; edge++)
+      ext_edge(xorshift32(&state) & ((1u << channels) - 1), NULL);
+    for (edge = 0; edge < init + length; edge++)
+      ext_edge(bits[edge], NULL);
+
+    wrong = 0;
+    for (cell = 0; cell < length; cell++) {
+      uint32_t ring = ref_ext_ring(bits, channels, init + length - 2 - cell);
+
+      for (chain = 0; chain < chains; chain++)
+        wrong += lbm_cut_cell(chain, cell) != ref_phase_shift(ring, chain);
+    }
+    snprintf(label, sizeof label, "N = %d, K = %d, L = %d, load %d: cells wrong", chains,
+             channels, length, load);
+    expect(label, wrong, 0);
+    for (chain = 0; chain < chains; chain++)
+      cells[chain] = (unsigned int)lbm_cut_cell(chain, 0);
+    if (load == 0)
+      lbm_ext_capture();
+  }
+
+  /* The same load again with the last two shift edges flipped, then the third last */
+  for (load = 0; load < 2; load++) {
+    int flip = load == 0 ? 2 : 3;
+
+    for (edge = 0; edge < header; edge++)
+      ext_edge(0, NULL);
+    for (edge = 0; edge < init + length; edge++)
+      ext_edge(edge >= init + length - flip ? bits[edge] ^ 1u : bits[edge], NULL);
+    changed = 0;
+    for (chain = 0; chain < chains; chain++)
+      changed += (unsigned int)lbm_cut_cell(chain, 0) != cells[chain];
+    snprintf(label, sizeof label, "N = %d, K = %d, L = %d: cell 0 changed by the last %d edges",
+             chains, channels, length, flip);
+    expect(label, changed != 0, flip == 3);
+  }
+}
+
 /* A cube of distinct random cells, kept in cells and values for the replay */
 static void random_cube(uint32_t *state, int chains, int length, int care, int *cells,
                         int *values)
@@ -800,6 +946,12 @@ int main(void)
   test_stream(44);
   test_stream(45);
   test_last_bit();
+  test_capture_x(31);
+  test_ext_load(32, 1, 1, 5);
+  test_ext_load(32, 4, 8, 6);
+  test_ext_load(64, 4, 128, 7);
+  test_ext_load(128, 8, 20, 8);
+  test_ext_load(64, 2, 3, 9);
   test_encoder();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
