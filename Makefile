@@ -323,6 +323,23 @@ synth:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
 	$(run-synthesis)
 
+# Logic BIST synthesis at its defaults and at the top of its range, reports in
+# $(LBIST_SYNTH_OUT)/CHAINSxCHANNELS
+LBIST_SYNTH_CONFIGS = 64x4 128x8
+LBIST_SYNTH_F = syn/ol_lbist_synth.f
+LBIST_SDC = syn/ol_lbist.sdc
+LBIST_RESETS = rst_ni trst_ni
+LBIST_SYNTH_OUT = $(BUILD)/lbist-synth
+LBIST_SYNTH_RUNS = $(addprefix lbist-synth-,$(LBIST_SYNTH_CONFIGS))
+
+.PHONY: lbist-synth $(LBIST_SYNTH_RUNS)
+
+lbist-synth: $(LBIST_SYNTH_RUNS)
+
+$(LBIST_SYNTH_RUNS): lbist-synth-%:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	$(call run-lbist-synthesis,$*)
+
 # Layout, outside CI
 pnr:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
