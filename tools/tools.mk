@@ -141,3 +141,26 @@ LBIST_SIM_BUILD = $(LBIST_SIM) --lint-only
 LBIST_SIM_RUN = $(LBIST_SIM) --seed {seed} -initreg random:{seed} +test={test} +seed={seed}
 LBIST_SYNTH_LINT = $(SYNTH_EXE) lint --top $(LBIST_TOP) --rules chip --no-latches --portable \
   --blackbox ol_clk_gate -F $(LBIST_RTL_F)
+
+# logic BIST synthesis, one configuration CHAINSxCHANNELS per call, in its own folder
+# The reports are printed before the run's status is passed on, so a missed clock still shows
+# its slacks and crossings.
+LBIST_SYNTH_ARGS = -top $(LBIST_TOP) -list $(LBIST_SYNTH_F) -sdc $(LBIST_SDC) -threads $(JOBS) \
+  -libs $(call comma_list,$(SYNTH_LIBS)) -lefs $(call comma_list,$(SYNTH_LEFS)) \
+  -resets $(call comma_list,$(LBIST_RESETS))
+
+define run-lbist-synthesis
+@rm -rf $(LBIST_SYNTH_OUT)/$(1) && mkdir -p $(LBIST_SYNTH_OUT)/$(1)
+@echo "synthesis of $(LBIST_TOP) $(1)"
+$(SYNTH_EXE) --run-record $(LBIST_SYNTH_OUT)/$(1)/run.json tools/synth.tcl $(LBIST_SYNTH_ARGS) \
+  -out $(LBIST_SYNTH_OUT)/$(1) -params CHAINS=$(word 1,$(subst x, ,$(1))),CHANNELS=$(word 2,$(subst x, ,$(1))) \
+  > $(LBIST_SYNTH_OUT)/$(1)/synth.log 2>&1; status=$$?; \
+  if [ -f $(LBIST_SYNTH_OUT)/$(1)/results.rpt ]; then \
+    grep -h '^Note: \[FLOW-04[0126]\]' $(LBIST_SYNTH_OUT)/$(1)/synth.log; \
+    grep -v '^#' $(LBIST_SYNTH_OUT)/$(1)/results.rpt; \
+  fi; \
+  if [ $$status -ne 0 ]; then \
+    grep -E '^(ERROR|Warning: \[SDC)' $(LBIST_SYNTH_OUT)/$(1)/synth.log; tail -n 5 $(LBIST_SYNTH_OUT)/$(1)/synth.log; \
+  fi; \
+  exit $$status
+endef
