@@ -1625,15 +1625,69 @@ task automatic test_fifo_pop_gaps();
     for (int addr = n - 48; addr < n; addr++)
       preload_word(m, addr, random_word(mem_width(m)) |
                             (64'd1 << $urandom_range(mem_width(m) - 1)));
-    run_prod(1, CMD_LOG, gap);
+    predict_prod(1, CMD_LOG);
     tb_check(expect_log.size() == 48, $sformatf("model logs %0d fails, 48 planned",
                                                 expect_log.size()));
-    $display("pop gap %0d: %0d entries in %0d cycles", gap, popped_log.size(), last_run_cycles);
+    popped_log.delete();
+    clear_irq();
+    start_prod(1, CMD_LOG);
+    pop_entries_only(gap, run_budget_cycles + 40 * expect_log.size());
+    $display("pop gap %0d: %0d entries in %0d cycles", gap, popped_log.size(),
+             irq_done_rise - last_cmd_cycle);
+    check_run(0);
+    check_log_entries();
     release_mems(1 << m);
   end
   stop_traffic();
   check_traffic_seen(all_mems_mask() & ~(1 << m));
 endtask
+
+// Pops by FIFO_POP reads alone, which take three cycles each, so that a pop can come within the
+// latency of the read it lets issue. The masks are not read, so check_log_entries leaves them out.
+task automatic pop_entries_only(int gap, longint budget);
+  /*verilator no_inline_task*/
+  bit [31:0] entry;
+  bit done_seen;
+  longint deadline;
+  deadline = cycle_now() + budget;
+  do begin
+    done_seen = irq_done_rise >= 0;
+    reg_read(ra("FIFO_POP"), entry);
+    if (entry[31]) begin
+      tb_log_t popped;
+      popped = '{default: 0};
+      popped.addr = entry[12:0];
+      popped.element = entry[16:13];
+      popped.step = entry[18:17];
+      popped.retention = entry[19];
+      popped.mem = entry[23:20];
+      popped_log.push_back(popped);
+    end else if (entry != 0) begin
+      tb_fail($sformatf("empty FIFO_POP read 0x%08h", entry));
+    end
+    wait_cycles(gap);
+    if (cycle_now() > deadline) begin
+      tb_fail($sformatf("no done interrupt within %0d cycles", budget));
+      return;
+    end
+  end while (!done_seen || entry[31]);
+endtask
+
+function automatic void check_log_entries();
+  /*verilator no_inline_task*/
+  if (popped_log.size() != expect_log.size())
+    tb_fail($sformatf("fail log has %0d entries, model %0d", popped_log.size(),
+                      expect_log.size()));
+  foreach (expect_log[i]) begin
+    if (i >= popped_log.size()) break;
+    if (popped_log[i].mem != expect_log[i].mem || popped_log[i].addr != expect_log[i].addr ||
+        popped_log[i].element != expect_log[i].element ||
+        popped_log[i].step != expect_log[i].step ||
+        popped_log[i].retention != expect_log[i].retention)
+      tb_fail($sformatf("fail log entry %0d: %s, model %s", i, log_text(popped_log[i]),
+                        log_text(expect_log[i])));
+  end
+endfunction
 
 //-------------------------------------------------------------------------------------------------
 function automatic bit is_cov_test(string name);
