@@ -2647,9 +2647,10 @@ fixed.
        cells in neighbouring words, so the first entry of the FIFO is a retention fail with a
        second one behind it, and the marks must be the model's. Then a single read element over
        the small memory whose last 48 words fail, with fail logging,
-       so the fail FIFO fills and each pop frees room for one more read. Thirteen runs pop with
-       0 to 12 cycles between pops, which moves a pop across the push of the sixteenth entry,
-       and each popped log must be the model's.
+       so the fail FIFO fills and each pop frees room for one more read. Thirteen runs pop by
+       ``FIFO_POP`` reads alone, three cycles each, with 0 to 12 cycles between them, which
+       moves a pop across the push of the entry that the last pop freed. Each popped log must
+       be the model's in every field but the mask, which these runs do not read.
      - passing
 
 Soak
