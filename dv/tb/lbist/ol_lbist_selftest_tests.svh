@@ -355,6 +355,7 @@ endfunction
 
 function automatic void pins_shift_edge();
   logic [31:0] lane;
+  string where;
   if (!pins_in_load) pins_new_load();
   if (!pins_on) return;
   pins_shift++;
@@ -362,10 +363,12 @@ function automatic void pins_shift_edge();
     for (int c = 0; c < CHAINS; c++) begin
       if (chain_si[c] !== 1'(lbm_phase_shift(pins_ring, c))) begin
         pins_si_errors++;
-        if (pins_si_errors <= 4)
-          tb_fail($sformatf("chain_si_o[%0d] is %b at shift %0d of load %0d of interval %0d%s, model %0d",
-                            c, chain_si[c], pins_shift, pins_load, pins_interval,
-                            pins_final ? " (final unload)" : "", lbm_phase_shift(pins_ring, c)));
+        if (pins_si_errors <= 4) begin
+          where = pins_final ? "the final unload" : $sformatf("load %0d", pins_load);
+          tb_fail($sformatf("chain_si_o[%0d] is %b at shift %0d of %s of interval %0d, model %0d",
+                            c, chain_si[c], pins_shift, where, pins_interval,
+                            lbm_phase_shift(pins_ring, c)));
+        end
       end
     end
     pins_ring = lbm_ring_step(pins_ring);

@@ -55,10 +55,10 @@ module tb_lbist #(
   logic irq_done;
   logic irq_fail;
 
-  logic test_mode = 1'b0;
-  logic scan_clk = 1'b0;
-  logic scan_en = 1'b0;
-  logic [CHANNELS-1:0] channel_in = '0;
+  logic test_mode;
+  logic scan_clk;
+  logic scan_en;
+  logic [CHANNELS-1:0] channel_in;
   logic [CHANNELS-1:0] channel_out;
 
   logic cut_clk;
@@ -132,41 +132,25 @@ module tb_lbist #(
     .external_i(cut_external)
   );
 
-  // Handshake responder
-  // Each acknowledge follows its request after a few cycles, and a CUT reset is a one-cycle
-  // pulse to the CUT model when the reset acknowledge rises.
-  int iso_delay_max = 6;
-  int rst_delay_max = 6;
-  int iso_count = 0;
-  int rst_count = 0;
-  logic iso_ack_q = 1'b0;
-  logic rst_ack_q = 1'b0;
-  logic cut_reset_q = 1'b0;
+  ol_lbist_soc_model soc (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .iso_req_i(iso_req),
+    .iso_ack_o(iso_ack),
+    .cut_rst_req_i(cut_rst_req),
+    .cut_rst_ack_o(cut_rst_ack),
+    .cut_reset_o(cut_reset)
+  );
 
-  assign iso_ack = iso_ack_q;
-  assign cut_rst_ack = rst_ack_q;
-  assign cut_reset = cut_reset_q;
-
-  always @(posedge clk) begin
-    cut_reset_q <= 1'b0;
-    if ($isunknown(iso_req) || iso_req === iso_ack_q) begin
-      iso_count = 0;
-    end else if (iso_count >= iso_delay_max) begin
-      iso_ack_q <= iso_req;
-      iso_count = 0;
-    end else begin
-      iso_count += $urandom_range(1, 2);
-    end
-    if ($isunknown(cut_rst_req) || cut_rst_req === rst_ack_q) begin
-      rst_count = 0;
-    end else if (rst_count >= rst_delay_max) begin
-      rst_ack_q <= cut_rst_req;
-      if (cut_rst_req === 1'b1) cut_reset_q <= 1'b1;
-      rst_count = 0;
-    end else begin
-      rst_count += $urandom_range(1, 2);
-    end
-  end
+  ol_lbist_tester #(
+    .CHANNELS(CHANNELS)
+  ) tester (
+    .test_mode_o(test_mode),
+    .scan_clk_o(scan_clk),
+    .scan_en_o(scan_en),
+    .channel_in_o(channel_in),
+    .channel_out_i(channel_out)
+  );
 
   // Handshake waits and interrupt rises, for the run-time figure. Pins are read at the rising
   // edge before any register changes, so a request or irq_done_o read high at edge k first rose
