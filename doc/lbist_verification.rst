@@ -233,10 +233,10 @@ low gave none.
 SoC side and tester
 ~~~~~~~~~~~~~~~~~~~
 
-A handshake responder in ``tb_lbist.sv`` raises each acknowledge a few cycles after its request
-and lowers it a few cycles after the request falls. When the CUT reset acknowledge rises it sends
-a one-cycle pulse to the CUT model, which resets every cell. The tester pins are held low, with
-``test_mode_i`` low, in the self-test tests.
+``ol_lbist_soc_model`` answers both handshakes with delays that the tests can set, and sends a
+one-cycle pulse to the CUT model when the CUT reset acknowledge rises, which resets every cell.
+``ol_lbist_tester`` drives the tester pins. The self-test tests leave both at their defaults, with
+``test_mode_i`` low.
 
 Scan-pin monitor
 ~~~~~~~~~~~~~~~~
@@ -359,18 +359,14 @@ which ``st_key_on`` takes 16 s and every other run 1 to 4 s.
 Results
 -------
 
-The self-test list was run on the RTL of commit ``a0aecaa`` with the reference model of commit
-``83f9030``. Every run failed at its first shift. At shift 1 of an interval with seed s the block
-drives ``chain_si_o`` with PS(s), while the model's ``lbm_chain_in`` and signatures take PS(step(s)),
-one ring step further. The block agrees with the register description of the specification (the
-seed edge loads PS(seed) into the chain-input register, which the first shift then takes) and
-with "cell x holds the bit of shift k = L-1-x", which counts shifts from 0. The model follows
-the formula PS(step^((m-1)L+k)(s)) with k counted from 1. Until one of the two changes, the list
-marks these runs as known, and ``st_x_unmasked`` fails because the scan-in check reports the
-difference before the MISR's assertion fires.
+The first runs of the self-test list failed at the first shift of every interval. At shift 1 of
+an interval with seed s the block drove ``chain_si_o`` with PS(s), and the model took PS(step(s)),
+one ring step further. The block followed the register description of the specification (the
+seed edge loads PS(seed) into the chain-input register, and the first shift takes it), and the
+model has since been changed to agree.
 
-To see what lies behind that difference, a scratch copy of the bench wrote each ``SEED`` as
-``lbm_ring_step`` of the model's seed. All 29 runs then passed, ``st_x_unmasked`` with the
-expected ``a_lanes_known`` error as its first error. The key-on run took 1,372,302 cycles
-(START at edge 255, ``irq_done_o`` rising at edge 1,372,569, 13 cycles of handshake waits),
-within the bound of 1,392,832, which is 134 cycles per pattern (L + P + 2S) and 142 more.
+All 29 runs of the list then passed on the RTL of commit ``a0aecaa`` with the model of commit
+``0bc2e47``, ``st_x_unmasked`` with ``a_lanes_known`` as its first error. The key-on run took
+1,372,302 cycles (START at edge 255, ``irq_done_o`` rising at edge 1,372,569, 13 cycles of
+handshake waits), within the bound of 1,392,832. That is 134 cycles per pattern (L + P + 2S)
+and 142 more.
