@@ -137,6 +137,7 @@ help:
 	@echo "make formal    the proofs in dv/formal, logs in $(BUILD)/formal, listed jobs cut at $(FORMAL_KNOWN_LIMIT) s"
 	@echo "make formal-long  the same with every job given its job file's limit"
 	@echo "make synth     synthesis of the 16-memory build at 64 MHz, reports in $(SYNTH_OUT)"
+	@echo "make lbist-synth  synthesis of ol_lbist at 64x4 and 128x8, reports in $(BUILD)/lbist-synth"
 	@echo "make pnr       layout of $(PNR_TOP) with its pass check, equivalence and netlist tests"
 	@echo "make check-tools, make tool-versions"
 

@@ -64,6 +64,11 @@ set_max_delay 15.625 -ignore_clock_latency -from $datapath_setup_cells \
 set_max_delay 15.625 -ignore_clock_latency -from [get_ports scan_en_i] \
   -to [get_clocks test_clk_fast]
 
+# The MISR steps only in self-test mode, where the lane register runs on test_clk_fast, a gated
+# clk_i. In external mode the lane register runs on test_clk_scan and the MISR holds, so that
+# crossing carries nothing and is not timed.
+set_false_path -from [get_clocks test_clk_scan] -to [get_cells -hierarchical u_misr.*_q*]
+
 # port groups
 set jtag_inputs [get_ports {tms_i tdi_i trst_ni}]
 set jtag_outputs [get_ports {tdo_o tdo_en_o}]
