@@ -829,7 +829,10 @@ task automatic ct_abort_once(int kind, int round);
   end
   case (kind)
     AB_RESET: ct_check_actual(where, st_last, -1);
-    AB_UNLOAD: ct_check_actual(where, st_last - 1, st_last);
+    // An unload cut short leaves its interval unfinished, one that gave every shift may
+    // still complete in the flush
+    AB_UNLOAD: ct_check_actual(where, st_last - 1,
+                               (ct_shift_count < (total + 1) * st_length) ? st_last : -1);
     default: ct_check_actual(where, -1, -1);
   endcase
   reg_write(REG_ISO_TIMEOUT, TIMEOUT_RESET);
