@@ -681,8 +681,9 @@ Where requests meet
      - the burst completes with P pulses, no further load starts, the run ends aborted
    * - ABORT during a load
      - no shift pulse from the second edge after the ABORT access on, the run ends aborted
-   * - ABORT in the cycle the run ends
-     - the run's own verdict stands, the abort finds no run
+   * - ABORT whose access completes at edge a, for a run that ends at edge a+1 or earlier
+     - the run's own verdict stands, the abort finds no run. A run still busy after edge a+1
+       ends aborted
    * - an acknowledge first sampled at edge ``TIMEOUT``
      - the wait completes, no time-out
    * - a table or configuration write in the access after an accepted START

@@ -877,7 +877,8 @@ task automatic test_ct_abort_end();
       where = $sformatf("ABORT at edge %0d, run end at %0d", abort_edge, end_edge);
     end
     reg_read(REG_STATUS, status);
-    tb_check(status_verdict(status) == ((abort_edge >= 0 && abort_edge < end_edge) ?
+    // An ABORT completing at edge a finds no run if the run ends at edge a+1
+    tb_check(status_verdict(status) == ((abort_edge >= 0 && abort_edge + 1 < end_edge) ?
                                         VERDICT_ABORTED : st_verdict),
              $sformatf("%s: VERDICT %0d, the run's own %0d", where, status_verdict(status),
                        st_verdict));
