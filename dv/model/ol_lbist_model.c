@@ -98,6 +98,10 @@ static struct {
   uint32_t ext_shadow[MAX_CHANNELS];
   uint32_t ext_active[MAX_CHANNELS];
 
+  /* Chains that tap each ring stage, and the chains of each channel group */
+  uint64_t stage_chains[32][2];
+  uint64_t group_chains[MAX_CHANNELS][2];
+
   /* Cube encoder */
   struct cube_care *care;
   int care_count;
@@ -169,15 +173,28 @@ static int phase_shift(uint32_t ring, int chain)
   return (int)(((ring >> tap[0]) ^ (ring >> tap[1]) ^ (ring >> tap[2])) & 1u);
 }
 
+static int lowest_bit(uint64_t word)
+{
+  static const unsigned char position[64] = {
+      0,  1,  48, 2,  57, 49, 28, 3,  61, 58, 50, 42, 38, 29, 17, 4,  62, 55, 59, 36, 53, 51,
+      43, 22, 45, 39, 33, 30, 24, 18, 12, 5,  63, 47, 56, 27, 60, 41, 37, 16, 54, 35, 52, 21,
+      44, 32, 23, 11, 46, 26, 40, 15, 34, 20, 31, 10, 25, 14, 19, 9,  13, 8,  7,  6};
+
+  return position[((word & (~word + 1)) * 0x03F79D71B4CB0A89ull) >> 58];
+}
+
 /* Phase shifter outputs of every chain, chain c at bit c % 64 of word c / 64 */
 static void phase_shift_all(uint32_t ring, uint64_t *out)
 {
-  int chain;
-
   out[0] = 0;
   out[1] = 0;
-  for (chain = 0; chain < lbm.chains; chain++)
-    out[chain >> 6] |= (uint64_t)phase_shift(ring, chain) << (chain & 63);
+  while (ring) {
+    int stage = lowest_bit(ring);
+
+    out[0] ^= lbm.stage_chains[stage][0];
+    out[1] ^= lbm.stage_chains[stage][1];
+    ring &= ring - 1;
+  }
 }
 
 static int inject_stage(int channel)
@@ -314,6 +331,7 @@ int lbm_configure(int chains, int channels, int length, int pulses, int settle, 
                   unsigned int cut_seed)
 {
   int word;
+  int chain;
 
   release();
 
@@ -355,6 +373,16 @@ int lbm_configure(int chains, int channels, int length, int pulses, int settle, 
   lbm.cells = chains * length;
   lbm.group_bits = log2_of(chains / channels);
   lbm.cut_seed = cut_seed;
+  memset(lbm.stage_chains, 0, sizeof lbm.stage_chains);
+  memset(lbm.group_chains, 0, sizeof lbm.group_chains);
+  for (chain = 0; chain < chains; chain++) {
+    uint64_t bit = (uint64_t)1 << (chain & 63);
+    int tap;
+
+    for (tap = 0; tap < 3; tap++)
+      lbm.stage_chains[lbm_table_ps_tap[chain][tap]][chain >> 6] ^= bit;
+    lbm.group_chains[chain % channels][chain >> 6] |= bit;
+  }
   if (!allocate()) {
     complain("out of memory");
     release();
@@ -841,9 +869,6 @@ int lbm_ext_load_edges(void)
 
 int lbm_ext_begin(void)
 {
-  int chain;
-  int cell;
-
   if (!ready())
     return LBM_ERR_NOT_CONFIGURED;
   lbm.ext_position = 0;
@@ -857,45 +882,41 @@ int lbm_ext_begin(void)
   lbm.ext_channel_unknown = 0;
   memset(lbm.ext_shadow, 0, sizeof lbm.ext_shadow);
   memset(lbm.ext_active, 0, sizeof lbm.ext_active);
-  for (chain = 0; chain < lbm.chains; chain++)
-    for (cell = 0; cell < lbm.length; cell++)
-      lbm_cut_set_cell(chain, cell, LBM_X);
+  memset(lbm.cut.value, 0, (size_t)lbm.cells * sizeof(uint64_t));
+  memset(lbm.cut.unknown, 0xFF, (size_t)lbm.cells * sizeof(uint64_t));
+  lbm.cut_offset = 0;
   return LBM_OK;
-}
-
-/* Observe bit of a chain under the static mask and the active mask codes */
-static int observed(int chain)
-{
-  int group = chain % lbm.channels;
-  uint32_t code = lbm.ext_active[group];
-  uint32_t index_mask = (1u << lbm.group_bits) - 1;
-
-  if (!observed_static(chain))
-    return 0;
-  if (!((code >> lbm.group_bits) & 1u))
-    return 1;
-  return (int)(code & index_mask) == chain / lbm.channels;
 }
 
 /* Lane register from the chain-output register and the codes before the edge. A lane with an
    observed X is unknown and holds 0. */
 static void fold_lanes(uint32_t *lane, uint32_t *lane_unknown)
 {
-  int chain;
+  uint64_t observed[2] = {0, 0};
+  uint64_t value;
+  uint64_t unknown;
+  int group;
 
-  *lane = 0;
-  *lane_unknown = 0;
-  for (chain = 0; chain < lbm.chains; chain++) {
-    uint64_t bit = (uint64_t)1 << (chain & 63);
+  for (group = 0; group < lbm.channels; group++) {
+    uint32_t code = lbm.ext_active[group];
 
-    if (!observed(chain))
-      continue;
-    if (lbm.ext_chain_out_unknown[chain >> 6] & bit)
-      *lane_unknown |= 1u << (chain & 31);
-    else if (lbm.ext_chain_out[chain >> 6] & bit)
-      *lane ^= 1u << (chain & 31);
+    if ((code >> lbm.group_bits) & 1u) {
+      int chain = (int)(code & ((1u << lbm.group_bits) - 1)) * lbm.channels + group;
+
+      observed[chain >> 6] |= (uint64_t)1 << (chain & 63);
+    } else {
+      observed[0] |= lbm.group_chains[group][0];
+      observed[1] |= lbm.group_chains[group][1];
+    }
   }
-  *lane &= ~*lane_unknown;
+  observed[0] &= ~(lbm.mask[0] | (uint64_t)lbm.mask[1] << 32);
+  observed[1] &= ~(lbm.mask[2] | (uint64_t)lbm.mask[3] << 32);
+
+  value = (lbm.ext_chain_out[0] & observed[0]) ^ (lbm.ext_chain_out[1] & observed[1]);
+  unknown = (lbm.ext_chain_out_unknown[0] & observed[0]) |
+            (lbm.ext_chain_out_unknown[1] & observed[1]);
+  *lane_unknown = (uint32_t)(unknown | unknown >> 32);
+  *lane = (uint32_t)(value ^ value >> 32) & ~*lane_unknown;
 }
 
 int lbm_ext_edge(unsigned int channel_in, unsigned int *channel_out, unsigned int *dont_care)
@@ -906,6 +927,7 @@ int lbm_ext_edge(unsigned int channel_in, unsigned int *channel_out, unsigned in
   int phase;
   int chain;
   int channel;
+  int width;
   uint64_t chain_out[2] = {0, 0};
   uint64_t chain_out_unknown[2] = {0, 0};
   uint32_t lane;
@@ -921,14 +943,12 @@ int lbm_ext_edge(unsigned int channel_in, unsigned int *channel_out, unsigned in
     int length = lbm.length;
     int slot;
 
-    for (chain = 0; chain < lbm.chains; chain++) {
-      slot = chain * length + (lbm.cut_offset + length - 1) % length;
-      chain_out[chain >> 6] |= (lbm.cut.value[slot] & 1u) << (chain & 63);
-      chain_out_unknown[chain >> 6] |= (lbm.cut.unknown[slot] & 1u) << (chain & 63);
-    }
+    /* The last cell leaves and its slot becomes cell 0 */
     lbm.cut_offset = (lbm.cut_offset + length - 1) % length;
     for (chain = 0; chain < lbm.chains; chain++) {
       slot = chain * length + lbm.cut_offset;
+      chain_out[chain >> 6] |= (lbm.cut.value[slot] & 1u) << (chain & 63);
+      chain_out_unknown[chain >> 6] |= (lbm.cut.unknown[slot] & 1u) << (chain & 63);
       lbm.cut.value[slot] = (lbm.ext_chain_in[chain >> 6] >> (chain & 63)) & 1u;
       lbm.cut.unknown[slot] = 0;
     }
@@ -937,13 +957,14 @@ int lbm_ext_edge(unsigned int channel_in, unsigned int *channel_out, unsigned in
 
   /* Lane and channel registers, from the registers and codes before the edge */
   fold_lanes(&lane, &lane_unknown);
-  lbm.ext_channel = 0;
-  lbm.ext_channel_unknown = 0;
-  for (channel = 0; channel < 32; channel++) {
-    lbm.ext_channel ^= ((lbm.ext_lane >> channel) & 1u) << (channel % lbm.channels);
-    lbm.ext_channel_unknown |= ((lbm.ext_lane_unknown >> channel) & 1u) << (channel % lbm.channels);
+  lbm.ext_channel = lbm.ext_lane;
+  lbm.ext_channel_unknown = lbm.ext_lane_unknown;
+  for (width = 16; width >= lbm.channels; width >>= 1) {
+    lbm.ext_channel ^= lbm.ext_channel >> width;
+    lbm.ext_channel_unknown |= lbm.ext_channel_unknown >> width;
   }
-  lbm.ext_channel &= ~lbm.ext_channel_unknown;
+  lbm.ext_channel_unknown &= (1u << lbm.channels) - 1;
+  lbm.ext_channel &= ((1u << lbm.channels) - 1) & ~lbm.ext_channel_unknown;
   lbm.ext_lane = lane;
   lbm.ext_lane_unknown = lane_unknown;
   lbm.ext_chain_out[0] = chain_out[0];
@@ -1044,16 +1065,6 @@ void lbm_cube_fill(unsigned int seed)
   lbm.cube_valid = 0;
 }
 
-static int lowest_bit(uint64_t word)
-{
-  static const unsigned char position[64] = {
-      0,  1,  48, 2,  57, 49, 28, 3,  61, 58, 50, 42, 38, 29, 17, 4,  62, 55, 59, 36, 53, 51,
-      43, 22, 45, 39, 33, 30, 24, 18, 12, 5,  63, 47, 56, 27, 60, 41, 37, 16, 54, 35, 52, 21,
-      44, 32, 23, 11, 46, 26, 40, 15, 34, 20, 31, 10, 25, 14, 19, 9,  13, 8,  7,  6};
-
-  return position[((word & (~word + 1)) * 0x03F79D71B4CB0A89ull) >> 58];
-}
-
 static int parity64(uint64_t word)
 {
   word ^= word >> 32;
@@ -1065,17 +1076,30 @@ static int parity64(uint64_t word)
   return (int)(word & 1u);
 }
 
-/* Reduce a row by the pivots and keep it as a new pivot at its lowest bit. Every pivot row
-   has its pivot as lowest bit, so each reduction moves the lowest bit up. Returns 0 when the
-   row reduces to 0 = 1. */
-static int insert_row(uint64_t *row, int rhs, int *rank)
+static int highest_bit(uint64_t word)
+{
+  word |= word >> 1;
+  word |= word >> 2;
+  word |= word >> 4;
+  word |= word >> 8;
+  word |= word >> 16;
+  word |= word >> 32;
+  return lowest_bit(word ^ (word >> 1));
+}
+
+/* Reduce a row by the pivots and keep it as a new pivot at its highest bit. Every pivot row
+   has its pivot as highest bit, so each reduction moves the highest bit down. A row of a late
+   ring step mostly ends in a variable of that step, which has no pivot yet, so most rows are
+   kept with no reduction. The row is zero from word used on. Returns 0 when the row reduces
+   to 0 = 1. */
+static int insert_row(uint64_t *row, int used, int rhs, int *rank)
 {
   int words = lbm.words;
   int word;
 
-  for (word = 0; word < words; word++) {
+  for (word = used - 1; word >= 0; word--) {
     while (row[word]) {
-      int column = word * 64 + lowest_bit(row[word]);
+      int column = word * 64 + highest_bit(row[word]);
       int pivot = lbm.pivot_of[column];
       const uint64_t *pivot_row;
       int i;
@@ -1089,7 +1113,7 @@ static int insert_row(uint64_t *row, int rhs, int *rank)
         return 1;
       }
       pivot_row = &lbm.pivot_rows[(size_t)pivot * (size_t)words];
-      for (i = word; i < words; i++)
+      for (i = 0; i <= word; i++)
         row[i] ^= pivot_row[i];
       rhs ^= lbm.pivot_rhs[pivot];
     }
@@ -1101,7 +1125,7 @@ static int insert_row(uint64_t *row, int rhs, int *rank)
    injects variables (t - 1) K to t K - 1. Cell x after the load holds the bit of shift
    L - 1 - x, which is its chain's phase shifter output of R_t with t = I + L - 2 - x, so the
    last two steps reach no cell. The ring stages are kept in 32 rotating slots of the forms
-   array, stage i at slot (base + i) % 32. */
+   array, stage i at slot (base + i) % 32, and only their first used words can be nonzero. */
 int lbm_cube_encode(void)
 {
   int words = lbm.words;
@@ -1136,7 +1160,9 @@ int lbm_cube_encode(void)
   memset(lbm.forms, 0, 32 * (size_t)words * sizeof(uint64_t));
   for (i = 0; i < lbm.variables; i++)
     lbm.pivot_of[i] = -1;
+  memset(row, 0, sizeof row);
   for (t = 1; t <= init + length - 2 && consistent; t++) {
+    int used = (t * lbm.channels + 63) / 64;
     uint64_t *feedback;
     int channel;
 
@@ -1147,7 +1173,7 @@ int lbm_cube_encode(void)
         uint64_t *stage = &lbm.forms[(size_t)((base + i) & 31) * (size_t)words];
         int word;
 
-        for (word = 0; word < words; word++)
+        for (word = 0; word < used; word++)
           stage[word] ^= feedback[word];
       }
     }
@@ -1170,21 +1196,21 @@ int lbm_cube_encode(void)
         const uint64_t *d = &lbm.forms[(size_t)((base + tap[2]) & 31) * (size_t)words];
         int word;
 
-        for (word = 0; word < words; word++)
+        for (word = 0; word < used; word++)
           row[word] = a[word] ^ b[word] ^ d[word];
-        consistent = insert_row(row, care->value, &rank);
+        consistent = insert_row(row, used, care->value, &rank);
       }
     }
   }
   if (!consistent)
     return 0;
 
-  /* Free variables from the fill, then the pivots from the highest column down */
+  /* Free variables from the fill, then the pivots from the lowest column up */
   state = lbm.cube_fill;
   for (i = 0; i < lbm.variables; i++)
     lbm.fill_bits[i] = state ? (uint8_t)(xorshift32(&state) >> 31) : 0;
   memset(lbm.solution, 0, (size_t)words * sizeof(uint64_t));
-  for (column = lbm.variables - 1; column >= 0; column--) {
+  for (column = 0; column < lbm.variables; column++) {
     int pivot = lbm.pivot_of[column];
     int bit;
 
@@ -1195,7 +1221,7 @@ int lbm_cube_encode(void)
       uint64_t sum = 0;
       int word;
 
-      for (word = column >> 6; word < words; word++)
+      for (word = 0; word <= column >> 6; word++)
         sum ^= pivot_row[word] & lbm.solution[word];
       bit = lbm.pivot_rhs[pivot] ^ parity64(sum);
     }
