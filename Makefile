@@ -120,7 +120,7 @@ MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 .PHONY: check-tools
 .PHONY: tool-versions lint-refused
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
-.PHONY: lbist-lint lbist-lint-refused lbist-test lbist-model-selftest lbist-elab
+.PHONY: lbist-lint lbist-lint-refused lbist-test lbist-model-selftest lbist-encode lbist-elab
 .PHONY: $(LBIST_LINT_RUNS) $(LBIST_ELAB_RUNS)
 
 help:
@@ -222,7 +222,15 @@ lbist-model-selftest:
 	  dv/model/ol_lbist_model_test.c $(LBIST_MODEL_C)
 	$(BUILD)/model/ol_lbist_model_test
 
-lbist-test: lbist-model-selftest
+# The encoding target: 10,000 random cubes at 64 chains and 4 channels, measured by the model's
+# encoder and replayed through its datapath
+lbist-encode:
+	@mkdir -p $(BUILD)/model
+	$(CC) -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD)/model/ol_lbist_encode \
+	  dv/model/ol_lbist_encode.c $(LBIST_MODEL_C)
+	$(BUILD)/model/ol_lbist_encode
+
+lbist-test: lbist-model-selftest lbist-encode
 	$(LBIST_RUNNER) --rtl $(LBIST_RTL_F) --out $(BUILD)/lbist-test $(if $(ONLY),--only $(ONLY)) \
 	  $(LBIST_TEST_LIST)
 
