@@ -104,6 +104,7 @@ module ol_lbist_occ
   logic                    scan_en_sync;
   logic                    toggle_sync;
   logic                    scan_en_prev_q;
+  logic                    armed_q;
   logic                    toggle_prev_q;
 
   always_ff @(posedge scan_clk_i or negedge rst_ni) begin
@@ -127,9 +128,11 @@ module ol_lbist_occ
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_en_prev_q <= 1'b0;
+      armed_q        <= 1'b0;
       toggle_prev_q  <= 1'b0;
     end else begin
       scan_en_prev_q <= scan_en_sync;
+      armed_q        <= window_q == WIN_NONE && scan_en_sync;
       toggle_prev_q  <= toggle_sync;
     end
   end
@@ -162,26 +165,17 @@ module ol_lbist_occ
 
   assign exit_due = cur_q.valid && cur_q.op == OCC_EXT_EXIT;
 
-  always_comb begin
-    cur_d  = cur_q;
-    next_d = next_q;
-    if (!cur_q.valid || done) begin
-      if (keep_next) begin
-        cur_d  = next_q;
-        next_d = keep_in ? cmd_i : '0;
-      end else begin
-        cur_d  = keep_in ? cmd_i : '0;
-        next_d = '0;
-      end
-    end else if (!keep_next) begin
-      next_d = keep_in ? cmd_i : '0;
-    end
-  end
-
   // Edge planner
   logic fall_seen;
+  logic own_clear;
 
-  assign fall_seen = scan_en_prev_q && !scan_en_sync;
+  // Once the tester's scan enable is seen high, our own level drops a cycle ahead of the plan,
+  // so that a short load still ends with cut_scan_en_o falling with scan_en_i.
+  assign own_clear = mode_q == MODE_EXT && window_q == WIN_NONE && scan_en_sync;
+
+  // A window opens on a fall whose high level was seen outside a window, so a scan-enable pulse
+  // inside a window never opens the next one.
+  assign fall_seen = armed_q && !scan_en_sync;
 
   always_comb begin
     edge_d        = edge_q;
@@ -239,13 +233,15 @@ module ol_lbist_occ
             mode_d           = MODE_STOPPED;
             started_d        = 1'b1;
           end else if (mode_q == MODE_STOPPED && started_q) begin
-            // Switch only after an edge with the fast gate closed, with the tester quiet
-            if (!scan_en_sync && !edge_q.fast) begin
-              edge_d.sel   = 1'b1;
+            // Switch only after an edge with the fast gate closed, with the tester quiet. The
+            // mode is active from the edge at which the gates follow the tester.
+            if (edge_q.sel) begin
               ext_active_d = 1'b1;
               tester_d     = 1'b1;
               mode_d       = MODE_EXT;
               done         = 1'b1;
+            end else if (!scan_en_sync && !edge_q.fast) begin
+              edge_d.sel = 1'b1;
             end
           end else begin
             done = 1'b1;
@@ -363,6 +359,13 @@ module ol_lbist_occ
             end else begin
               settle_forced = WINDOW_SETTLE;
             end
+            // The multiplexer switches at the edge before, so a short settle allows a pulse here
+            if (!edge_q.scan_en && cfg_i.pulses != '0 && settle_forced >= cfg_i.settle) begin
+              edge_d.fast  = 1'b1;
+              edge_d.pulse = 1'b1;
+              edge_d.burst = 1'b1;
+              win_pulses_d = PULSES_W'(1);
+            end
           end else if (exit_due && !scan_en_sync) begin
             edge_d.sel     = 1'b0;
             edge_d.scan_en = 1'b0;
@@ -432,7 +435,20 @@ module ol_lbist_occ
       settle_d = settle_q;
     end
 
-    // A new command starts with its own counters
+    // Queue, with a new command starting on its own counters
+    cur_d  = cur_q;
+    next_d = next_q;
+    if (!cur_q.valid || done) begin
+      if (keep_next) begin
+        cur_d  = next_q;
+        next_d = keep_in ? cmd_i : '0;
+      end else begin
+        cur_d  = keep_in ? cmd_i : '0;
+        next_d = '0;
+      end
+    end else if (!keep_next) begin
+      next_d = keep_in ? cmd_i : '0;
+    end
     if (cur_d.valid && (!cur_q.valid || done)) begin
       started_d  = 1'b0;
       seed_due_d = cur_d.op == OCC_LOAD && cur_d.seed;
@@ -464,7 +480,7 @@ module ol_lbist_occ
       toggle_q     <= 1'b0;
     end else begin
       edge_q       <= edge_d;
-      scan_en_q    <= edge_q.scan_en;
+      scan_en_q    <= edge_q.scan_en && !own_clear;
       sel_prev_q   <= edge_q.sel;
       mode_q       <= mode_d;
       cur_q        <= cur_d;
@@ -490,16 +506,26 @@ module ol_lbist_occ
   logic proto_err_q;
   logic window_err_q;
 
-  assign in_window = window_q == WIN_BURST || window_q == WIN_POST;
+  logic [1:0] window_tail_q;
+
+  // The check runs on for two cycles after the switch back, to catch a tester edge late in the
+  // window through the synchronizer. A legal edge comes later than that even at S = 1.
+  assign in_window = window_q == WIN_BURST || window_q == WIN_POST || window_tail_q != '0;
   assign proto_event = in_window &&
       (toggle_sync != toggle_prev_q || (scan_en_sync && !scan_en_prev_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      proto_err_q  <= 1'b0;
-      window_err_q <= 1'b0;
+      proto_err_q   <= 1'b0;
+      window_err_q  <= 1'b0;
+      window_tail_q <= '0;
     end else begin
       proto_err_q <= proto_event;
+      if (window_q == WIN_POST && window_d == WIN_NONE) begin
+        window_tail_q <= 2'd2;
+      end else if (window_tail_q != '0) begin
+        window_tail_q <= window_tail_q - 2'd1;
+      end
       if (window_q == WIN_NONE && window_d == WIN_BURST) begin
         window_err_q <= 1'b0;
       end else if (proto_event) begin

@@ -1,0 +1,1 @@
+ol_lbist_occ_tb.sv
