@@ -189,10 +189,7 @@ module tb_lbist #(
 
   `include "ol_lbist_host.svh"
   `include "ol_lbist_selftest_tests.svh"
-
-  task automatic run_control_test(string name, output bit found);
-    found = 1'b0;
-  endtask
+  `include "ol_lbist_control_tests.svh"
 
   // Watchdog
   initial forever begin
