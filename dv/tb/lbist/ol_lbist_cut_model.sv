@@ -39,6 +39,7 @@ module ol_lbist_cut_model #(
   localparam realtime TOLERANCE = 0.002ns;
 
   // Set by the tests
+  bit abort_seen = 1'b0;
   int length = 0;
   int pulses = 1;
   int settle = 1;
@@ -244,7 +245,7 @@ module ol_lbist_cut_model #(
         if (k < 0) pin_error("cut_scan_en_o changed between edges of clk_i");
         else if (last_grid_pulse == k)
           pin_error($sformatf("cut_scan_en_o changed at edge %0d, which has a pulse", k));
-        else if (last_grid_pulse != k - 1)
+        else if (last_grid_pulse != k - 1 && !(abort_seen && cut_scan_en_i === 1'b0))
           pin_error($sformatf("cut_scan_en_o changed at edge %0d with no pulse at the edge before",
                               k));
         se_change_edge = k;
@@ -300,6 +301,7 @@ module ol_lbist_cut_model #(
   always @(iso_req_i) begin
     if (iso_req_i === 1'b0 && rst_ni === 1'b1 && edges_seen >= 2 && stop_pending)
       pin_error("iso_req_o fell with no CUT reset handshake since the clock was last stopped");
+    if (iso_req_i === 1'b0) abort_seen = 1'b0;
   end
 
   always @(posedge cut_reset_i) begin

@@ -179,6 +179,13 @@ task automatic wait_cycles(int count);
   repeat (count) @(posedge clk);
 endtask
 
+// The CUT model lets an abort lower cut_scan_en_o at any edge without a pulse, so it is told
+// of every CTRL write with ABORT set, and of every START without it, which ends that leave
+function automatic void note_ctrl_write(bit [31:0] data);
+  if (data[1]) cut.abort_seen = 1'b1;
+  else if (data[0]) cut.abort_seen = 1'b0;
+endfunction
+
 // APB4 master. Requests change at the falling edge of clk_i and the response is sampled just
 // after it, well before the rising edge that completes the access.
 longint apb_access_edge;
@@ -212,6 +219,7 @@ task automatic apb_access(input bit write, input bit [11:0] addr, input bit [31:
   err = pslverr;
   @(posedge clk);
   apb_access_edge = cycle_now();
+  if (write && addr == REG_CTRL && strb == 4'hF) note_ctrl_write(wdata);
   if (waits > apb_max_wait)
     tb_fail($sformatf("APB access to 0x%03h took %0d wait states", addr, waits));
   #1ns;
@@ -324,6 +332,9 @@ task automatic jtag_shift_dr(input bit [63:0] data, input int length, output bit
   end
   jtag_step(1'b1, 1'b0, tdo_value);
   @(negedge tck);
+  if (jtag_ir == IR_ACCESS && length == ACCESS_BITS && data[45] && data[44] &&
+      data[43:32] == REG_CTRL)
+    note_ctrl_write(data[31:0]);
   tms = 1'b0;
   @(posedge tck);
   for (int i = 1; i < rti; i++) jtag_step(1'b0, 1'b0, tdo_value);
