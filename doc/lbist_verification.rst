@@ -197,7 +197,8 @@ while ``rst_ni`` is low, and an event in reset does not start one.
    * - ``cut_clk_o`` and, at a pulse, ``cut_scan_en_o`` are known
      - ``cut_clk_o unknown``, ``cut_scan_en_o unknown at a pulse``
    * - Outside external mode, ``cut_scan_en_o`` changes only at the ``clk_i`` edge right after
-       a pulse, and that edge has no pulse
+       a pulse, and that edge has no pulse. After an ABORT it may also fall at a later edge
+       without a pulse.
      - ``changed between edges``, ``with no pulse at the edge before``, ``which has a pulse``,
        ``pulse at the edge where cut_scan_en_o changed``
    * - The next pulse of any kind comes at least S periods after a change of
@@ -212,6 +213,10 @@ while ``rst_ni`` is low, and an event in reset does not start one.
        a pulse has exactly P pulses, unless ``iso_req_o`` was low or ``cut_rst_req_o`` high in
        it (the functional clock restarting)
      - ``capture burst of N pulses, P is P``
+
+The CUT model cannot see an abort on its pins, so ``reg_write`` and the TAP host set
+``cut.abort_seen`` at every write of ``CTRL`` with ABORT set. A write with START alone and the
+fall of ``iso_req_o`` clear it again.
 
 External mode is marked by ``cut_external``, which the tests that enter it raise. Shift pulses
 of ``scan_clk_i`` fall between the ``clk_i`` edges there, so a tester must keep its edges more
@@ -334,6 +339,40 @@ The test then waits for ``PENDING`` to clear before the next run.
 Every scan-pin check of the CUT model is active in all of these runs, and the counts are checked
 after each of them.
 
+Control tests
+~~~~~~~~~~~~~
+
+``ol_lbist_control_tests.svh`` holds the tests of the control paths. Their checks are described
+in that file. The CUT model's pin checks run in them as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Subject
+   * - ``ct_timeout_iso_run``, ``ct_timeout_rst_run``, ``ct_timeout_iso_reset``,
+       ``ct_timeout_rst_reset``
+     - Isolation and CUT reset time-outs in a run and in the reset sequence
+   * - ``ct_timeout_edge``
+     - An acknowledge first sampled at edge ``TIMEOUT`` completes the wait, one at
+       ``TIMEOUT + 1`` does not
+   * - ``ct_abort_iso``, ``_stop``, ``_settle``, ``_load``, ``_burst``, ``_unload``,
+       ``_cut_rst``
+     - ABORT in each state of a run
+   * - ``ct_abort_end``, ``ct_abort_idle``
+     - ABORT around the edge at which a run ends, and with no run busy
+   * - ``ct_refusals``, ``ct_busy_writes``
+     - START refusal codes, and register writes while busy
+   * - ``ct_rst_shift``, ``_burst``, ``_iso``, ``_cut_rst``, ``_ext_shift``, ``ct_trst``,
+       ``ct_first_access``
+     - ``rst_ni`` at each point of a run and of an external load, ``trst_ni``, and the first
+       accesses after a reset
+   * - ``ct_regs``, ``ct_ext_access``
+     - Register access rules over APB and the TAP, ``EXT`` through the TAP only
+   * - ``ct_ext_pattern``
+     - One encoded external pattern through the tester pins
+
 Run-time target
 ~~~~~~~~~~~~~~~
 
@@ -353,8 +392,8 @@ Running the tests
 simulator's command line from ``tools/tools.mk``. A run by hand gives ``+test=NAME`` and
 ``+seed=N`` to the same command, with ``-GCHAINS`` and ``-GCHANNELS`` of its build.
 
-The self-test part of the list (29 runs) takes about 26 s of wall-clock time on eight cores, of
-which ``st_key_on`` takes 16 s and every other run 1 to 4 s.
+The list of 76 runs takes about 25 s of wall-clock time on eight cores, of which ``st_key_on``
+takes 16 s and every other run 1 to 6 s.
 
 Results
 -------
@@ -365,8 +404,17 @@ one ring step further. The block followed the register description of the specif
 seed edge loads PS(seed) into the chain-input register, and the first shift takes it), and the
 model has since been changed to agree.
 
-All 29 runs of the list then passed on the RTL of commit ``a0aecaa`` with the model of commit
-``0bc2e47``, ``st_x_unmasked`` with ``a_lanes_known`` as its first error. The key-on run took
-1,372,302 cycles (START at edge 255, ``irq_done_o`` rising at edge 1,372,569, 13 cycles of
-handshake waits), within the bound of 1,392,832. That is 134 cycles per pattern (L + P + 2S)
-and 142 more.
+All 29 self-test runs then passed on the RTL of commit ``a0aecaa`` with the model of commit
+``0bc2e47``, ``st_x_unmasked`` with ``a_lanes_known`` as its first error.
+
+On the tree of commit ``948df02`` (RTL of ``0021421``, model of ``43f9046``) all 76 runs of the
+list passed, the 29 self-test runs and the 47 control runs, in 24 s of wall-clock time on eight
+cores. The key-on run took 16 s and printed ``run_time cycles=1372302 bound=1392832``: START at
+edge 255, ``irq_done_o`` rising at edge 1,372,563, and 7 cycles of handshake waits. That is 134
+cycles per pattern (L + P + 2S) and 142 more, 20,530 cycles inside the bound.
+
+The testbench of commit ``afc5e95`` also built with Verilator 5.052 and ``--timing``, with the reference model and the
+CUT in C. ``st_smoke``, ``st_sweep_len3``, ``st_at_speed``, ``st_x_masked``, ``st_intervals`` and
+``st_len1`` passed there at seed 5 in the 64x4 build. The control tests were not yet part of it. Verilator stops at the first ``$error``
+unless ``+verilator+error+limit`` is raised, and it has no X, so ``st_x_unmasked`` cannot fire the
+MISR's assertion there.
