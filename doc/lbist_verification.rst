@@ -83,8 +83,8 @@ driving ``chain_so_i[c]``. Its global index is g = c·L + x, and the CUT has C =
 Capture logic
 ~~~~~~~~~~~~~
 
-The capture logic is drawn from a nonzero 32-bit CUT seed with xorshift32. Each draw updates the
-state s (unsigned, 32 bits) and returns it::
+The capture logic is drawn from a nonzero 32-bit CUT seed with xorshift32. The state s
+(unsigned, 32 bits) starts at the seed, and each draw updates it and returns it::
 
     s ^= s << 13
     s ^= s >> 17
@@ -314,7 +314,7 @@ The test then waits for ``PENDING`` to clear before the next run.
      - launch-on-capture at speed, burst spacing
    * - ``st_x_masked``
      - Six runs with an X source whose cone over P-1 capture pulses (found from the CUT's
-       fanout) is masked in ``MASK``, half of them with a stuck-at fault as well. The model must
+       fanout) is masked in ``MASK``, half of them with a fault of another kind as well. The model must
        report no X in any signature.
      - static mask, X blocking
    * - ``st_x_unmasked``

@@ -714,7 +714,7 @@ task automatic test_st_x_masked(int runs, int lengths[$]);
                         st_settings()));
       return;
     end
-    if (chance(50)) st_random_faults($urandom_range(0, 1), 1);
+    if (chance(50)) st_random_faults($urandom_range(0, 3), 1);
     st_run("X source under the static mask");
   end
 endtask
