@@ -117,6 +117,9 @@ OPERATORS = [("invert", invert), ("swap-equal", swap_equal), ("off-by-one", off_
 def candidates(path, groups):
     control, other = [], []
     depth, in_always, in_comment = 0, False, False
+    # Open parentheses of an assertion macro, open enum bodies and simulation-only blocks
+    # carry over lines, since their continuation lines hold no logic either.
+    in_macro, in_enum, sim_depth = 0, False, 0
     with open(path) as handle:
         lines = handle.read().splitlines()
     for number, text in enumerate(lines, 1):
@@ -129,6 +132,24 @@ def candidates(path, groups):
             continue
         code = text.split("//", 1)[0].rstrip()
         comment = text[len(code):]
+        if sim_depth:
+            sim_depth += len(re.findall(r"`if(n?def)\b", code)) - len(re.findall(r"`endif\b", code))
+            continue
+        if re.match(r"\s*`ifndef\s+SYNTHESIS\b", code):
+            sim_depth = 1
+            continue
+        if in_macro:
+            in_macro += code.count("(") - code.count(")")
+            continue
+        if re.match(r"\s*`OL_(ASSERT|COVER)", code):
+            in_macro = max(code.count("(") - code.count(")"), 0)
+            continue
+        if in_enum:
+            in_enum = "}" not in code
+            continue
+        if re.search(r"\benum\b", code) and "{" in code and "}" not in code:
+            in_enum = True
+            continue
         if re.match(r"\s*always(_ff|_comb)?\b", code):
             in_always, depth = True, 0
         opens = len(re.findall(r"\bbegin\b", code))
