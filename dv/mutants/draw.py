@@ -22,7 +22,9 @@ HEADER = """\
 # Deliberate test bugs: each row is one RTL fault that is applied to a copy of
 # rtl/ under build/mutants/ and run against its test. No row is ever applied to
 # the product. Rows were drawn by draw.py, the test column is filled by hand, and
-# status is open or `waived REASON` (at most two rows).
+# status is open, `waived REASON` (at most two rows) or `known REASON` (a survivor listed in
+# the known-issues list, reported apart). Rows of units named ol_lbist_* belong to the logic
+# BIST and run against its own tests (make mutants selects them by unit name).
 """
 
 # Declarations, assertions, reset tests, enum and constant items, lint sinks
