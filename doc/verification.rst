@@ -1322,16 +1322,17 @@ sees no falling edge there, so a reset synchronizer that starts at one leaves re
 clock edge and the assertions fire on random state. The runs go in parallel, one per core. A
 run passes as it does in the simulator, by its ``TEST PASSED`` line and no error.
 
-The list holds every unit-testbench test, sixteen top-level tests at ``NUM_MEMS`` 16 and the
-four chain tests, each with the seed of its first line in ``dv/tests/tests.list``. The top-level
+The list holds the unit-testbench tests of the test list but ``bira_entry_zero`` and the three
+``soft_walk_writes`` runs, sixteen top-level tests at ``NUM_MEMS`` 16 and the four chain tests,
+each with the seed of its first line in ``dv/tests/tests.list``. The top-level
 tests were picked to reach every block of the design: the March engine and its faults,
 microcode, registers over APB and JTAG, resets, the fuse load, BIRA, in-field runs with soft
 repair, software repair and the soak test. The chain tests add the TAP in BYPASS and IDCODE
 with four instances on one chain. The one-memory build is left out. Its RTL is the same code at
 a smaller size, and a second top-level build would add its whole build time. A second block of the list holds
 the directed corner tests (``tap_state_walk`` to ``fifo_pop_gaps`` in the table of tests)
-and six short tests that reach the meeting of APB and TAP accesses, a full fail FIFO and software
-repair paths.
+and seven short tests that reach the meeting of APB and TAP accesses, a full fail FIFO, software
+repair paths and an in-field member skipped for its weight (``infield_group_budget``).
 
 ``verilator_coverage`` merges the runs' data into ``build/coverage/merged.dat`` and writes
 annotated sources to ``build/coverage/annotated``. The script reads the merged file and folds
@@ -1584,6 +1585,61 @@ known issues. The runs hit 70 of the 83 cover points. The missed ones are ``c_po
 the fail FIFO (``c_late_pop``, ``c_push_pop_nearly_full``, ``c_retention_head``), the engine
 (``c_down``, ``c_four_slots``, ``c_injected_idle``, ``c_mask_shrunk``) and the comparator
 (``c_full``, ``c_tracked_late``). The full list is at the end of ``build/coverage/report.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the report are those that a simulation can reach: the ``OL_COVER``
+properties of the RTL and the cover statements of the checkers bound into the testbenches. A
+cover that only a free environment reaches stands in the proof harness of its unit instead
+(``ol_diag_formal``, ``ol_resp_formal``), where the cover job of ``make formal`` must reach it like
+every other cover of that harness. Thirteen points were missed before this list had its present
+tests. They came out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Outcome
+   * - ``c_pop_empty`` of ``ol_diag``
+     - Moved to the ``ol_diag`` harness and reached at step 2 of ``ol_diag_cover``. The
+       register file pops the fail FIFO only while it holds an entry (``a_pop_nonempty``), so
+       no top-level input reaches it, and ``ol_diag`` has no unit testbench.
+   * - ``c_inject_held`` of ``ol_march``
+     - Hit by the engine unit test ``inject``, which injects at a held boundary. At the top
+       level the walk injects only while the engine is idle (``a_inject_idle`` of
+       ``ol_online``).
+   * - ``c_exhausted`` of ``ol_repair``
+     - Hit by ``infield_walk_corners``, whose last free-row request finds both entries in use.
+   * - ``c_queue_full`` of ``ol_resp``
+     - Removed. The expectation queue holds 16, and the engine's eight credits, two request
+       stages, the macro and two return stages keep at most 13 expectations of a memory
+       outstanding. It named the same state as ``c_full`` of the comparator checker below.
+   * - ``c_full`` and ``c_tracked_late`` of the comparator checker
+     - Moved to the ``ol_resp`` harness and reached at steps 18 and 6 of ``ol_resp_cover``.
+       ``c_full`` is the full queue above. In simulation the checker follows the first
+       expectation after reset, which has none ahead of it, so no tracked expectation has three
+       ahead.
+   * - ``c_late_pop`` of the fail FIFO checker
+     - Moved to the ``ol_diag`` harness and reached at step 18. In simulation the checker
+       follows the first entry after reset, which sits in slot 0, so the write pointer never
+       wraps below it.
+   * - ``c_push_pop_nearly_full`` of the fail FIFO checker
+     - Hit by ``fifo_pop_gaps``, where a pop meets the push of the entry that the pop before
+       it freed.
+   * - ``c_retention_head`` of the fail FIFO checker
+     - Hit by ``fifo_pop_gaps``, whose first two entries after power-up are retention fails.
+   * - ``c_down``, ``c_four_slots`` and ``c_mask_shrunk`` of the engine checker
+     - These were written for the harness's four indices and two memories. They now state what
+       they mean at any size: a descending element reaching the base index of a run over more
+       than one index, the fourth slot of an element in a batch of more than one memory, and an
+       operation of a run that has lost a memory at a boundary. ``ol_march_cover`` still
+       reaches them (steps 6, 8 and 7). In simulation every March C- run hits ``c_down``,
+       ``ram_program`` hits ``c_four_slots`` and ``hold_mask`` hits ``c_mask_shrunk``.
+   * - ``c_injected_idle`` of the engine checker
+     - Hit by ``inject`` and by ``infield_walk_corners``, whose walk of memory 15 sends its
+       window commands while the engine is idle.
 
 Mutants
 -------
