@@ -190,6 +190,7 @@ module tb_lbist #(
   `include "ol_lbist_host.svh"
   `include "ol_lbist_selftest_tests.svh"
   `include "ol_lbist_control_tests.svh"
+  `include "ol_lbist_ext_tests.svh"
 
   // Watchdog
   initial forever begin
@@ -217,6 +218,7 @@ module tb_lbist #(
     #1ns;
     run_selftest_test(test_name, found);
     if (!found) run_control_test(test_name, found);
+    if (!found) run_ext_test(test_name, found);
     if (!found) tb_fail($sformatf("unknown test %s", test_name));
 
     if (cut.errors != 0) tb_fail($sformatf("%0d CUT pin errors", cut.errors));
