@@ -1,4 +1,4 @@
-// Tests of the four-instance chain, included in tb_chain
+// Tests of the chain of four ol_mbist instances and one ol_lbist, included in tb_chain
 
 //-------------------------------------------------------------------------------------------------
 // Chain length and IDCODE after power-up and after trst_ni
@@ -10,51 +10,42 @@ task automatic test_chain_idcode();
   check_idcodes("after the TMS reset");
 
   // every trst_ni together, then each alone with the others left in BYPASS
-  fork
-    node0.set_trst(1'b0);
-    node1.set_trst(1'b0);
-    node2.set_trst(1'b0);
-    node3.set_trst(1'b0);
-  join
+  for (int n = 0; n < TAPS; n++) set_trst_of(n, 1'b0);
   #($urandom_range(1, 3) * TCK_PERIOD_MIN);
-  fork
-    node0.set_trst(1'b1);
-    node1.set_trst(1'b1);
-    node2.set_trst(1'b1);
-    node3.set_trst(1'b1);
-  join
+  for (int n = 0; n < TAPS; n++) set_trst_of(n, 1'b1);
   host.leave_all_reset();
   check_idcodes("after trst_ni");
   check_lengths("after trst_ni");
 
-  for (int n = 0; n < NODES; n++) begin
+  for (int n = 0; n < TAPS; n++) begin
     bit data[$];
     bit out[$];
     int offset;
-    `ON_NODE(n, set_trst(1'b0))
+    set_trst_of(n, 1'b0);
     #($urandom_range(1, 3) * TCK_PERIOD_MIN);
-    `ON_NODE(n, set_trst(1'b1))
+    set_trst_of(n, 1'b1);
     host.leave_reset();
 
-    // the reset instance shows its IDCODE, the other three stay in BYPASS
-    for (int b = 0; b < 32 + NODES - 1; b++) data.push_back(1'b0);
+    // the reset TAP shows its IDCODE, the other four stay in BYPASS
+    for (int b = 0; b < 32 + TAPS - 1; b++) data.push_back(1'b0);
     host.scan(1'b0, data, out);
     offset = 0;
-    for (int k = NODES - 1; k >= 0; k--) begin
+    for (int k = TAPS - 1; k >= 0; k--) begin
       if (k == n) begin
         bit [31:0] idcode;
         for (int b = 0; b < 32; b++) idcode[b] = out[offset + b];
         if (idcode !== idcode_of(n))
-          tb_fail($sformatf("IDCODE of instance %0d is 0x%08h after its own trst_ni", n, idcode));
+          tb_fail($sformatf("IDCODE of %s is 0x%08h after its own trst_ni", tap_name(n),
+                            idcode));
         offset += 32;
       end else begin
         if (out[offset] !== 1'b0)
-          tb_fail($sformatf("instance %0d left BYPASS when instance %0d saw trst_ni", k, n));
+          tb_fail($sformatf("%s left BYPASS when %s saw trst_ni", tap_name(k), tap_name(n)));
         offset++;
       end
     end
     host.reset_all();
-    check_lengths($sformatf("after trst_ni of instance %0d", n));
+    check_lengths($sformatf("after trst_ni of %s", tap_name(n)));
   end
   host.reset_all();
   check_idcodes("at the end");
@@ -62,7 +53,43 @@ task automatic test_chain_idcode();
 endtask
 
 //-------------------------------------------------------------------------------------------------
-// Register accesses to each instance with the other three in BYPASS
+// Refused accesses to ol_lbist through the TAP, which change nothing
+task automatic lbist_refused_access();
+  bit [31:0] data;
+  case ($urandom_range(4))
+    0: lbist_write(lbist.REG_ID, $urandom, 1'b1);
+    1: lbist_write(lbist.REG_STATUS, $urandom, 1'b1);
+    2: lbist_write(lbist.reg_actual($urandom_range(15)), $urandom, 1'b1);
+    3: lbist_read(12'h028 + 12'(4 * $urandom_range(1)), data, 1'b1);
+    default: begin
+      // EXT.ENABLE needs test_mode_i, which is low on this chain
+      lbist_write(lbist.REG_EXT, lbist.EXT_ENABLE, 1'b1);
+      lbist_expect(lbist.REG_EXT, 32'h0, "after a refused EXT write");
+    end
+  endcase
+endtask
+
+// One write and read-back of a read-write register of ol_lbist, then polls
+task automatic lbist_plain_access(int step);
+  int index;
+  bit [31:0] value;
+  index = $urandom_range(lbist.NUM_PLAIN - 1);
+  value = $urandom;
+  lbist_write(lbist.plain_addr(index), value);
+  lbist_expect(lbist.plain_addr(index), value & lbist.plain_mask(index),
+               $sformatf("access %0d", step));
+  repeat ($urandom_range(0, 2)) begin
+    jtag_result_t result;
+    chain_poll(LBIST_TAP, result);
+    if (result.rdata != (value & lbist.plain_mask(index)))
+      tb_fail("ol_lbist: a poll changed the data");
+  end
+  lbist.plain[index] = value;
+  if ($urandom_range(2) == 0) lbist_refused_access();
+endtask
+
+//-------------------------------------------------------------------------------------------------
+// Register accesses to each TAP with the other four in BYPASS
 task automatic test_chain_access();
   chain_power_up();
   fork
@@ -70,8 +97,17 @@ task automatic test_chain_access();
     node1.write_plain();
     node2.write_plain();
     node3.write_plain();
+    lbist.write_plain();
   join
   all_traffic(0.3);
+
+  // ID registers
+  for (int n = 0; n < NODES; n++) begin
+    bit [31:0] data;
+    chain_read(n, node0.ra("ID"), data);
+    tb_check(data == ID_VALUE, $sformatf("instance %0d: ID 0x%08h through the TAP", n, data));
+  end
+  lbist_expect(lbist.REG_ID, lbist.ID_VALUE, "ID");
 
   for (int i = 0; i < 40; i++) begin
     int node;
@@ -80,7 +116,12 @@ task automatic test_chain_access();
     bit [31:0] data;
     bit [31:0] mask;
     int unsigned addr;
-    node = $urandom_range(NODES - 1);
+    node = $urandom_range(TAPS - 1);
+    if (node == LBIST_TAP) begin
+      lbist_plain_access(i);
+      if (i % 8 == 7) check_all_plain($sformatf("after access %0d", i));
+      continue;
+    end
     index = $urandom_range(node0.NUM_PLAIN - 1);
     addr = node0.plain_addr(index);
     mask = node0.plain_mask(index);
@@ -101,6 +142,8 @@ task automatic test_chain_access();
     if (i % 8 == 7) check_all_plain($sformatf("after access %0d", i));
   end
   check_all_plain("after the accesses");
+  for (int i = 0; i < lbist.NUM_PLAIN; i++)
+    lbist_expect(lbist.plain_addr(i), lbist.plain[i] & lbist.plain_mask(i), "after the accesses");
 
   // Fail FIFOs on every instance, popped in random order through the chain
   node0.fill_fifo();
@@ -170,6 +213,7 @@ task automatic test_chain_reset_one();
     node1.write_plain();
     node2.write_plain();
     node3.write_plain();
+    lbist.write_plain();
   join
   all_traffic(0.3);
 
@@ -210,6 +254,30 @@ task automatic test_chain_reset_one();
   `ON_NODE(node, write_plain())
   check_all_plain("after rst_ni of one instance");
   `ON_NODE(runner, finish_offline(0))
+
+  // rst_ni of ol_lbist through the Update-DR and the capture of a CFG write
+  do value = $urandom & 32'h0F77_1FFF; while (value == lbist.CFG_RESET);
+  host.target(LBIST_TAP);
+  fork
+    begin
+      host.access_scan(LBIST_TAP, ol_jtag_driver::access_word(1'b1, 1'b1, lbist.REG_CFG, value),
+                       result, 4);
+      host.access_scan(LBIST_TAP, ol_jtag_driver::access_word(1'b0, 1'b0, 12'h0, 0), result, 1);
+    end
+    begin
+      repeat ($urandom_range(4, 28)) @(posedge jtag_if.tck);
+      lbist.hold_rst();
+    end
+  join
+  tb_check(!result.ready && result.in_reset,
+           $sformatf("ol_lbist: access during rst_ni gave ready %0d and reset flag %0d",
+                     result.ready, result.in_reset));
+  lbist.end_rst();
+  lbist_expect(lbist.REG_CFG, lbist.CFG_RESET, "after rst_ni");
+  lbist_write(lbist.REG_CFG, value);
+  lbist_expect(lbist.REG_CFG, value, "written after rst_ni");
+  lbist.write_plain();
+  check_all_plain("after rst_ni of ol_lbist");
 
   // trst_ni of one instance during a FIFO pop, before or after its Update-DR
   node = $urandom_range(NODES - 1);
@@ -253,12 +321,104 @@ task automatic test_chain_reset_one();
 endtask
 
 //-------------------------------------------------------------------------------------------------
+// A logic BIST self-test run configured, started and read out through the chain, while an
+// offline run started through the chain goes on in one ol_mbist instance
+task automatic test_chain_lbist_concurrent();
+  int offline;
+  bit [31:0] data;
+  bit [31:0] status;
+  bit [31:0] cfg;
+  bit fail;
+  longint batch_start;
+  longint lbist_start;
+  longint deadline;
+  offline = $urandom_range(NODES - 1);
+  $display("offline run on instance %0d, self-test run on ol_lbist", offline);
+  chain_power_up();
+  all_traffic(0.3);
+
+  lbist.draw_run(240);
+  lbist.build_cut();
+  lbist.predict();
+
+  // configuration through the TAP
+  cfg = lbist.cfg_word(lbist.length, lbist.pulses, lbist.settle, lbist.divide);
+  lbist_write(lbist.REG_CFG, cfg);
+  lbist_write(lbist.REG_RANGE, {20'd0, 4'(lbist.last), 4'd0, 4'(lbist.first)});
+  for (int w = 0; w < 4; w++) lbist_write(lbist.reg_mask(w), lbist.mask[w]);
+  for (int i = lbist.first; i <= lbist.last; i++) begin
+    lbist_write(lbist.reg_seed(i), lbist.seed[i]);
+    lbist_write(lbist.reg_count(i), lbist.count[i]);
+    lbist_write(lbist.reg_expected(i), lbist.expected[i]);
+  end
+  lbist_write(lbist.REG_IRQ_ENABLE, lbist.IRQ_DONE | lbist.IRQ_FAIL);
+  lbist_expect(lbist.REG_CFG, cfg, "CFG");
+  lbist_expect(lbist.reg_expected(lbist.last), lbist.expected[lbist.last], "EXPECTED");
+
+  // the batch first, then the self-test run
+  `ON_NODE(offline, prepare_offline(0, "sa0"))
+  `ON_NODE(offline, predict_offline())
+  chain_write(offline, node0.ra("CMD"), CMD_RUN_PROD | (1 << CMD_GROUP_SHIFT));
+  batch_start = cycle_now();
+  lbist_write(lbist.REG_CTRL, lbist.CTRL_START);
+  lbist_start = cycle_now();
+  lbist_read(lbist.REG_STATUS, status);
+  tb_check(status[0] && status[19:16] == 0,
+           $sformatf("ol_lbist: STATUS 0x%08h after START", status));
+  tb_check(done_rise_of(offline) < 0, "the offline run ended before the self-test start");
+
+  fork
+    `ON_NODE(offline, finish_offline(0))
+    begin
+      deadline = cycle_now() + 2 * lbist.run_bound() + 20_000;
+      do begin
+        lbist.wait_cycles($urandom_range(200, 2_000));
+        lbist_read(lbist.REG_STATUS, status);
+      end while (status[0] && cycle_now() < deadline);
+      tb_check(!status[0], $sformatf("ol_lbist: still busy %0d cycles after START",
+                                     cycle_now() - lbist_start));
+    end
+  join
+  $display("offline run from cycle %0d to %0d, self-test run from cycle %0d to %0d", batch_start,
+           done_rise_of(offline), lbist_start, lbist.irq_done_rise);
+  tb_check(lbist.irq_done_rise > lbist_start && done_rise_of(offline) > lbist_start,
+           "the two runs did not overlap");
+
+  // the batch's result through the chain
+  chain_read(offline, node0.ra("VERDICT_LO"), data);
+  tb_check(data[3:0] == VERDICT_FAIL,
+           $sformatf("instance %0d: VERDICT_LO 0x%08h through the TAP", offline, data));
+
+  // the self-test result through the chain against the model
+  fail = lbist.verdict == lbist.VERDICT_FAIL;
+  tb_check(status[6:4] == 3'(lbist.verdict) && status[8] == fail && status[19:16] == 0 &&
+           status[21:20] == 2'b00 && (!fail || status[15:12] == 4'(lbist.fail_interval)),
+           $sformatf("ol_lbist: STATUS 0x%08h, model verdict %0d first failing interval %0d",
+                     status, lbist.verdict, lbist.fail_interval));
+  for (int i = lbist.first; i <= lbist.last; i++)
+    lbist_expect(lbist.reg_actual(i), lbist.actual[i], $sformatf("ACTUAL of interval %0d", i));
+  if (lbist.first > 0) lbist_expect(lbist.reg_actual(0), 32'h0, "ACTUAL outside the run");
+  else lbist_expect(lbist.reg_actual(15), 32'h0, "ACTUAL outside the run");
+  lbist_expect(lbist.REG_IRQ_STATUS, lbist.IRQ_DONE | (fail ? lbist.IRQ_FAIL : 32'h0),
+               "IRQ_STATUS");
+  tb_check(lbist.irq_done === 1'b1 && lbist.irq_fail === fail,
+           $sformatf("ol_lbist: irq_done_o %b irq_fail_o %b after a run with verdict %0d",
+                     lbist.irq_done, lbist.irq_fail, lbist.verdict));
+  lbist.wait_idle();
+  lbist.check_models("after the self-test run");
+
+  for (int n = 0; n < NODES; n++) `ON_NODE(n, check_verdicts())
+  finish_all_traffic();
+endtask
+
+//-------------------------------------------------------------------------------------------------
 task automatic run_chain_test(string name);
   case (name)
     "chain_idcode": test_chain_idcode();
     "chain_access": test_chain_access();
     "chain_concurrent_runs": test_chain_concurrent_runs();
     "chain_reset_one": test_chain_reset_one();
+    "chain_lbist_concurrent": test_chain_lbist_concurrent();
     default: tb_fail($sformatf("no chain test named %s", name));
   endcase
 endtask

@@ -1,4 +1,4 @@
-// Four instances of ol_mbist on one JTAG chain
+// Four instances of ol_mbist and one ol_lbist on one JTAG chain
 
 module tb_chain #(
   parameter int unsigned NUM_MEMS = 2
@@ -8,7 +8,10 @@ module tb_chain #(
 
   import ol_tb_pkg::*;
 
+  // The ol_mbist instances are TAPs 0 to 3 from TDI, and ol_lbist is TAP 4, next to TDO
   localparam int NODES = 4;
+  localparam int TAPS = NODES + 1;
+  localparam int LBIST_TAP = NODES;
 
   // Clocks
   logic clk = 1'b0;
@@ -38,11 +41,11 @@ module tb_chain #(
 
   // Chain
   // TDO is driven only while a TAP shifts. Board pull-ups hold the next TDI high otherwise.
-  logic [NODES-1:0] tdi;
-  logic [NODES-1:0] tdo;
-  logic [NODES-1:0] tdo_en;
+  logic [TAPS-1:0] tdi;
+  logic [TAPS-1:0] tdo;
+  logic [TAPS-1:0] tdo_en;
 
-  for (genvar i = 0; i < NODES; i++) begin : g_link
+  for (genvar i = 0; i < TAPS; i++) begin : g_link
     if (i == 0) begin : g_first
       assign tdi[i] = jtag_if.tdi;
     end else begin : g_next
@@ -50,7 +53,7 @@ module tb_chain #(
     end
   end
 
-  assign jtag_if.tdo = tdo_en[NODES-1] ? tdo[NODES-1] : 1'b1;
+  assign jtag_if.tdo = tdo_en[TAPS-1] ? tdo[TAPS-1] : 1'b1;
   assign jtag_if.tdo_en = &tdo_en;
 
   ol_tb_node #(.NUM_MEMS(NUM_MEMS), .INDEX(0)) node0 (
@@ -89,20 +92,30 @@ module tb_chain #(
     .tdo_en_o(tdo_en[3])
   );
 
-  // A call on the instance with a run-time index
+  ol_tb_lbist_node lbist (
+    .clk_i(clk),
+    .tck_i(jtag_if.tck),
+    .tms_i(jtag_if.tms),
+    .tdi_i(tdi[LBIST_TAP]),
+    .tdo_o(tdo[LBIST_TAP]),
+    .tdo_en_o(tdo_en[LBIST_TAP])
+  );
+
+  // A call on the ol_mbist instance with a run-time index
   `define ON_NODE(index, call) \
     case (index) \
       0: node0.call; \
       1: node1.call; \
       2: node2.call; \
-      default: node3.call; \
+      3: node3.call; \
+      default: tb_fail($sformatf("no ol_mbist instance %0d", index)); \
     endcase
 
   // Chain host
-  // Bit 0 of a scan reaches the instance next to TDO, so the instance with the highest index
-  // takes the first bits in and gives the first bits out.
+  // Bit 0 of a scan reaches the TAP next to TDO, so the TAP with the highest index takes the
+  // first bits in and gives the first bits out.
   class ol_chain_host extends ol_jtag_driver;
-    bit [3:0] irs[NODES];
+    bit [3:0] irs[TAPS];
 
     function new(virtual ol_jtag_if vif);
       super.new(vif);
@@ -140,10 +153,10 @@ module tb_chain #(
       foreach (irs[i]) irs[i] = IR_IDCODE;
     endtask
 
-    task load_irs(bit [3:0] codes[NODES]);
+    task load_irs(bit [3:0] codes[TAPS]);
       bit data[$];
       bit out[$];
-      for (int n = NODES - 1; n >= 0; n--)
+      for (int n = TAPS - 1; n >= 0; n--)
         for (int b = 0; b < 4; b++) data.push_back(codes[n][b]);
       scan(1'b1, data, out);
       foreach (out[i])
@@ -154,9 +167,9 @@ module tb_chain #(
       irs = codes;
     endtask
 
-    // ACCESS on one instance, BYPASS on the others
+    // ACCESS on one TAP, BYPASS on the others
     task target(int node);
-      bit [3:0] codes[NODES];
+      bit [3:0] codes[TAPS];
       foreach (codes[n]) codes[n] = (n == node) ? IR_ACCESS : IR_BYPASS;
       if (codes != irs) load_irs(codes);
     endtask
@@ -166,13 +179,13 @@ module tb_chain #(
       bit out[$];
       bit [63:0] captured;
       target(node);
-      for (int n = NODES - 1; n >= 0; n--) begin
+      for (int n = TAPS - 1; n >= 0; n--) begin
         if (n != node) data.push_back(1'b0);
         else for (int b = 0; b < ACCESS_BITS; b++) data.push_back(word[b]);
       end
       scan(1'b0, data, out, rti);
       captured = '0;
-      for (int b = 0; b < ACCESS_BITS; b++) captured[b] = out[NODES - 1 - node + b];
+      for (int b = 0; b < ACCESS_BITS; b++) captured[b] = out[TAPS - 1 - node + b];
       result = decode(captured);
     endtask
 
@@ -238,40 +251,74 @@ module tb_chain #(
     link.poll(node, result);
   endtask
 
-  function automatic bit [31:0] idcode_of(int node);
-    return {4'h1, 12'hB15, 2'b00, 2'(node), 11'h000, 1'b1};
+  // Register access to ol_lbist through the chain
+  task automatic lbist_write(bit [11:0] addr, bit [31:0] data, bit expect_error = 1'b0);
+    jtag_result_t result;
+    host.chain_access(LBIST_TAP, 1'b1, addr, data, result);
+    host.check(result, expect_error, $sformatf("ol_lbist: TAP write 0x%08h to 0x%03h", data,
+                                               addr));
+  endtask
+
+  task automatic lbist_read(bit [11:0] addr, output bit [31:0] data,
+                            input bit expect_error = 1'b0);
+    jtag_result_t result;
+    host.chain_access(LBIST_TAP, 1'b0, addr, $urandom, result);
+    host.check(result, expect_error, $sformatf("ol_lbist: TAP read of 0x%03h", addr));
+    data = result.rdata;
+  endtask
+
+  task automatic lbist_expect(bit [11:0] addr, bit [31:0] expected, string what);
+    bit [31:0] data;
+    lbist_read(addr, data);
+    if (data !== expected)
+      tb_fail($sformatf("ol_lbist %s: 0x%03h reads 0x%08h through the TAP, expected 0x%08h",
+                        what, addr, data, expected));
+  endtask
+
+  task automatic set_trst_of(int tap, bit value);
+    if (tap == LBIST_TAP) lbist.set_trst(value);
+    else `ON_NODE(tap, set_trst(value))
+  endtask
+
+  function automatic string tap_name(int tap);
+    return (tap == LBIST_TAP) ? "ol_lbist" : $sformatf("instance %0d", tap);
   endfunction
 
-  // IDCODE scan with IDCODE selected everywhere: four IDCODEs, then the bits shifted in
+  function automatic bit [31:0] idcode_of(int tap);
+    if (tap == LBIST_TAP) return {4'h1, 12'hB16, 2'b00, lbist.strap, 11'h000, 1'b1};
+    return {4'h1, 12'hB15, 2'b00, 2'(tap), 11'h000, 1'b1};
+  endfunction
+
+  // IDCODE scan with IDCODE selected everywhere: five IDCODEs, then the bits shifted in
   task automatic check_idcodes(string what);
     bit data[$];
     bit out[$];
     bit [31:0] pattern;
     pattern = $urandom;
-    for (int b = 0; b < 32 * (NODES + 1); b++) data.push_back(b < 32 ? pattern[b] : 1'b0);
+    for (int b = 0; b < 32 * (TAPS + 1); b++) data.push_back(b < 32 ? pattern[b] : 1'b0);
     host.scan(1'b0, data, out);
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < TAPS; n++) begin
       bit [31:0] idcode;
-      for (int b = 0; b < 32; b++) idcode[b] = out[32 * (NODES - 1 - n) + b];
+      for (int b = 0; b < 32; b++) idcode[b] = out[32 * (TAPS - 1 - n) + b];
       if (idcode !== idcode_of(n))
-        tb_fail($sformatf("%s: IDCODE of instance %0d is 0x%08h, expected 0x%08h", what, n,
+        tb_fail($sformatf("%s: IDCODE of %s is 0x%08h, expected 0x%08h", what, tap_name(n),
                           idcode, idcode_of(n)));
     end
     for (int b = 0; b < 32; b++)
-      if (out[32 * NODES + b] !== pattern[b]) begin
-        tb_fail($sformatf("%s: the IDCODE chain is not %0d bits long", what, 32 * NODES));
+      if (out[32 * TAPS + b] !== pattern[b]) begin
+        tb_fail($sformatf("%s: the IDCODE chain is not %0d bits long", what, 32 * TAPS));
         break;
       end
   endtask
 
-  // IR chain length from Capture-IR, which leaves every instance in BYPASS, then the DR length
+  // IR chain length from Capture-IR, which leaves every TAP in BYPASS, then the DR length
   task automatic check_lengths(string what);
     bit data[$];
     bit out[$];
     bit [15:0] pattern;
     int ir_bits;
     int dr_bits;
-    ir_bits = 4 * NODES;
+    ir_bits = 4 * TAPS;
     pattern = $urandom;
     for (int b = 0; b < 16 + ir_bits; b++) data.push_back(b < 16 ? pattern[b] : 1'b1);
     host.scan(1'b1, data, out);
@@ -287,7 +334,7 @@ module tb_chain #(
       end
     foreach (host.irs[n]) host.irs[n] = IR_BYPASS;
 
-    dr_bits = NODES;
+    dr_bits = TAPS;
     data.delete();
     for (int b = 0; b < 16 + dr_bits; b++) data.push_back(b < 16 ? pattern[b] : 1'b0);
     host.scan(1'b0, data, out);
@@ -301,10 +348,12 @@ module tb_chain #(
   endtask
 
   // Setup and power-up
-  // The model calls of the four setups must not interleave, so the setups run one by one.
+  // The model calls of the four ol_mbist setups must not interleave, so the setups run one by
+  // one.
   task automatic chain_setup(int unsigned seed);
     host = new(jtag_if);
     link = new(host);
+    lbist.setup();
     node0.chain = link;
     node1.chain = link;
     node2.chain = link;
@@ -321,6 +370,7 @@ module tb_chain #(
       node1.power_up();
       node2.power_up();
       node3.power_up();
+      lbist.power_up();
     join
     fork
       node0.finish_bring_up();
@@ -346,6 +396,7 @@ module tb_chain #(
 
   task automatic check_all_plain(string what);
     for (int n = 0; n < NODES; n++) `ON_NODE(n, check_plain(what))
+    lbist.check_plain(what);
   endtask
 
   function automatic int fifo_left_of(int node);
@@ -353,7 +404,11 @@ module tb_chain #(
       0: return node0.fifo_left();
       1: return node1.fifo_left();
       2: return node2.fifo_left();
-      default: return node3.fifo_left();
+      3: return node3.fifo_left();
+      default: begin
+        tb_fail($sformatf("no ol_mbist instance %0d", node));
+        return 0;
+      end
     endcase
   endfunction
 
@@ -362,7 +417,11 @@ module tb_chain #(
       0: return node0.irq_done_rise;
       1: return node1.irq_done_rise;
       2: return node2.irq_done_rise;
-      default: return node3.irq_done_rise;
+      3: return node3.irq_done_rise;
+      default: begin
+        tb_fail($sformatf("no ol_mbist instance %0d", node));
+        return -1;
+      end
     endcase
   endfunction
 
@@ -393,12 +452,13 @@ module tb_chain #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "chain_idcode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("test %s, seed %0d, %0d instances of NUM_MEMS %0d", test_name, seed, NODES,
-             NUM_MEMS);
+    $display("test %s, seed %0d, %0d instances of NUM_MEMS %0d and ol_lbist", test_name, seed,
+             NODES, NUM_MEMS);
 
     #1ns;
     chain_setup(seed);
     run_chain_test(test_name);
+    lbist.check_models("at the end");
 
     if (fail_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures", fail_count);
