@@ -141,7 +141,9 @@ module ol_lbist_tester #(
   endtask
 
   // Protocol breaks inside a window: scan_en_i raised early (kind 0) or a rising edge of
-  // scan_clk_i given (kind 1), at a random point of the first half of the window
+  // scan_clk_i given (kind 1). The break comes from two to 2S + P cycles of clk_i after the
+  // fall. A window may end soon after that, since the settle before the burst can run from the
+  // fall, and a slow shift clock would otherwise put the break after the window.
   task automatic broken_window(int kind);
     int span;
     realtime start;
@@ -149,7 +151,8 @@ module ol_lbist_tester #(
     scan_en_o = 1'b0;
     start = $realtime;
     span = window_periods();
-    #(draw(1, span / 2 + 1) * period - period / 2);
+    #(draw(int'(2 * CLK_PERIOD / 1ps),
+           int'(((2 * settle + pulses) * CLK_PERIOD - 2ns) / 1ps)) * 1ps);
     if (kind == 0) begin
       scan_en_o = 1'b1;
     end else begin
