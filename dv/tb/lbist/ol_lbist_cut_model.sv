@@ -38,8 +38,10 @@ module ol_lbist_cut_model #(
   // Edges closer than this to the clk_i grid count as on it
   localparam realtime TOLERANCE = 0.002ns;
 
-  // Set by the tests
+  // Set by the tests. A tester that breaks the protocol in a capture window can move scan
+  // enable next to the burst, so the tests pause the settle and burst-length checks there.
   bit abort_seen = 1'b0;
+  bit protocol_break = 1'b0;
   int length = 0;
   int pulses = 1;
   int settle = 1;
@@ -176,7 +178,8 @@ module ol_lbist_cut_model #(
     if (checking && $isunknown(cut_scan_en_i)) pin_error("cut_scan_en_o unknown at a pulse");
     shift = (cut_scan_en_i === 1'b1);
 
-    if (checking && se_change_open && now - se_change_time < real'(settle) * period - TOLERANCE)
+    if (checking && !protocol_break && se_change_open &&
+        now - se_change_time < real'(settle) * period - TOLERANCE)
       pin_error($sformatf("pulse %0.3f ns after a change of cut_scan_en_o, S is %0d",
                           now - se_change_time, settle));
     se_change_open = 1'b0;
@@ -256,7 +259,7 @@ module ol_lbist_cut_model #(
   // Stopped clock, bursts and the CUT reset handshake, half a period after each edge
   function automatic void close_group();
     if (!group_functional) begin
-      if (group_len != pulses)
+      if (group_len != pulses && !protocol_break)
         pin_error($sformatf("capture burst of %0d pulses, P is %0d", group_len, pulses));
       bursts++;
     end
