@@ -422,6 +422,14 @@ task automatic ex_capture(string where, bit all_cells);
   if (all_cells) ex_check_cells({where, ", after the capture"});
 endtask
 
+// The CUT model's settle and burst-length checks pause over a broken window, since a raised
+// scan_en_i reaches cut_scan_en_o at once
+task automatic ex_broken_window(int kind);
+  cut.protocol_break = 1'b1;
+  tester.broken_window(kind);
+  cut.protocol_break = 1'b0;
+endtask
+
 function automatic void ex_void_cut();
   for (int c = 0; c < CHAINS; c++)
     for (int x = 0; x < st_length; x++) void'(lbm_cut_set_cell(c, x, CELL_X));
@@ -497,17 +505,17 @@ task automatic ex_bring_up();
   ex_unencodable = 0;
 endtask
 
-// Sessions of encoded cubes at L 128, the faults by session: none, stuck-at, transition,
-// both. Every channel bit is compared, and every faulty session must be detected where the
-// model says.
-task automatic test_ex_cubes(int sessions, int per_session);
+// Sessions of encoded cubes at L 128, the faults by session in turn from first_kind: none,
+// stuck-at, transition, both. Every channel bit is compared, and every faulty session must be
+// detected where the model says.
+task automatic test_ex_cubes(int sessions, int per_session, int first_kind);
   int predicted;
   int kind;
   string where;
 
   ex_bring_up();
   for (int s = 0; s < sessions; s++) begin
-    kind = s % 4;
+    kind = (first_kind + s) % 4;
     ex_setup(128, (kind >= 2) ? $urandom_range(2, 4) : $urandom_range(1, 4),
              $urandom_range(1, 7));
     where = $sformatf("cube session %0d", s);
@@ -816,7 +824,7 @@ task automatic test_ex_proto(int rounds);
     kind = (m / 2) % 2;
     where = $sformatf("protocol break of kind %0d after load %0d", kind, m);
     ct_log_clear();
-    tester.broken_window(kind);
+    ex_broken_window(kind);
     ex_check_burst(where, kind == 0);
     if (kind == 1) tb_check(ct_shift_si.size() == 0, $sformatf("%s: the CUT shifted", where));
     void'(lbm_ext_capture());
@@ -920,6 +928,7 @@ task automatic test_ex_exit();
       ex_shift({where, ", load 1"}, bits);
       begin
         while (tester.edges < request_edge) @(posedge scan_clk);
+        @(negedge clk);
         if (round == 0) jtag_write(REG_EXT, 32'h0);
         else tester.set_test_mode(1'b0);
       end
@@ -950,14 +959,15 @@ task automatic test_ex_exit();
     end
   end
 
-  // PROTO_ERR kept through the exit and a refused entry, cleared on its own
+  // PROTO_ERR kept through the exit and a refused entry, cleared on its own. The chain length
+  // stays, so the CUT holds no X from a rebuild and the exit leaves no X in the lane register.
   where = "PROTO_ERR through the exit";
-  ex_setup($urandom_range(16, 64), $urandom_range(1, 4), $urandom_range(1, 7));
+  ex_setup(st_length, $urandom_range(1, 4), $urandom_range(1, 7));
   if (!ex_make_cubes(1, 25, 1'b0)) return;
   ex_enter(chance(30));
   ex_do_load(where, 0, 1'b1);
   ct_log_clear();
-  tester.broken_window($urandom_range(0, 1));
+  ex_broken_window($urandom_range(0, 1));
   ex_expect_ext(where, 4'b1111);
   ex_exit(where, 1'b1);
   tester.set_test_mode(1'b0);
@@ -1048,17 +1058,62 @@ task automatic test_ex_rst(int rounds);
   ct_normal_run("normal run after the resets");
 endtask
 
+// A session left with X in flight in the lane register, since X sources in cells 0 and 1 of an
+// observed chain reach the last two shift edges and no flush follows. The next entry clears
+// the datapath, and its session must match the model.
+task automatic test_ex_reentry(int rounds);
+  string where;
+  int chain;
+  int length;
+
+  ex_bring_up();
+  length = $urandom_range(16, 64);
+  for (int round = 0; round < rounds; round++) begin
+    where = $sformatf("exit with X in flight, round %0d", round);
+    ex_setup(length, 1, $urandom_range(1, 7));
+    if (!ex_make_cubes(1, 0, 1'b1)) return;
+    chain = $urandom_range(0, CHAINS - 1);
+    st_add_fault(X_SOURCE, chain, 0);
+    st_add_fault(X_SOURCE, chain, 1);
+    ex_apply_faults();
+    ex_enter(chance(40));
+    ex_watchdog(4);
+    ex_do_load(where, 0, 1'b1);
+    ex_capture({where, ", capture 0"}, 1'b1);
+    ex_do_load(where, 1, 1'b1);
+
+    // The model alone shows the X leaving at the two edges that never come
+    for (int e = 0; e < 2; e++) begin
+      int unsigned model_out;
+      int unsigned dont_care;
+      void'(lbm_ext_edge(0, model_out, dont_care));
+      tb_check(dont_care != 0, $sformatf("%s: the model has no X in flight for edge %0d", where,
+                                         e));
+    end
+    ex_exit(where, 1'b0);
+
+    where = $sformatf("session after an exit with X in flight, round %0d", round);
+    ex_setup(length, $urandom_range(1, 4), $urandom_range(1, 7));
+    if (!ex_make_cubes(2, 25, 1'b0)) return;
+    ex_enter(chance(40));
+    ex_run_loads(where, 1);
+    ex_expect_ext({where, ", end"}, 4'b1011);
+    ex_exit(where, 1'b0);
+  end
+endtask
+
 task automatic run_ext_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "ext_cubes": test_ex_cubes(4, 52);
-    "ext_cubes_small": test_ex_cubes(2, 10);
+    "ext_cubes": test_ex_cubes(4, 52, 0);
+    "ext_cubes_small": test_ex_cubes(2, 10, 1);
     "ext_masks": test_ex_masks(12);
     "ext_lengths": test_ex_lengths();
     "ext_capture": test_ex_capture();
     "ext_proto": test_ex_proto(3);
     "ext_exit": test_ex_exit();
     "ext_rst": test_ex_rst(2);
+    "ext_reentry": test_ex_reentry(2);
     default: found = 1'b0;
   endcase
 endtask
