@@ -164,3 +164,81 @@ $(SYNTH_EXE) --run-record $(LBIST_SYNTH_OUT)/$(1)/run.json tools/synth.tcl $(LBI
   fi; \
   exit $$status
 endef
+
+# logic BIST layout at the RTL's defaults: synthesis, the router under OpenROAD-flow-scripts,
+# equivalence of the routed netlist, and the synthesized netlist in the simulator
+LBIST_PNR_SYNTH_ARGS = -top $(LBIST_TOP) -list $(LBIST_SYNTH_F) -sdc $(LBIST_SDC) \
+  -out $(LBIST_PNR_OUT)/synth -threads $(JOBS) -stages $(LBIST_PNR_OUT)/synth/stages \
+  -libs $(call comma_list,$(SYNTH_LIBS)) -lefs $(call comma_list,$(SYNTH_LEFS)) \
+  -resets $(call comma_list,$(LBIST_RESETS))
+
+define run-lbist-pnr-synthesis
+@rm -rf $(LBIST_PNR_OUT)/synth && mkdir -p $(LBIST_PNR_OUT)/synth
+$(SYNTH_EXE) --run-record $(LBIST_PNR_OUT)/synth/run.json tools/synth.tcl $(LBIST_PNR_SYNTH_ARGS) \
+  > $(LBIST_PNR_OUT)/synth/synth.log 2>&1 || \
+  { grep -E '^(ERROR|Warning)' $(LBIST_PNR_OUT)/synth/synth.log; tail -n 5 $(LBIST_PNR_OUT)/synth/synth.log; exit 1; }
+@grep -v '^#' $(LBIST_PNR_OUT)/synth/results.rpt
+endef
+
+define run-lbist-layout
+@rm -rf $(LBIST_PNR_OUT)/flow && mkdir -p $(LBIST_PNR_OUT)/flow
+MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LBIST_PNR_CONFIG)) \
+  WORK_HOME=$(abspath $(LBIST_PNR_OUT)/flow) OPENROAD_EXE=$$(command -v $(ROUTER_EXE)) \
+  NETLIST=$(abspath $(LBIST_PNR_OUT)/synth/$(LBIST_TOP).v) NUM_CORES=$(JOBS) \
+  > $(LBIST_PNR_OUT)/flow/flow.log 2>&1 || { tail -n 20 $(LBIST_PNR_OUT)/flow/flow.log; exit 1; }
+endef
+
+# With three clocks listed, control_rule is off as for ol_mbist.
+define LBIST_EQUIV_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(LBIST_TOP)'
+verilog_design2_top: '$(LBIST_TOP)'
+liberty_files: [$(call comma_list,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i', 'scan_clk_i', 'tck_i']
+control_rule: off
+hints: ['in/stages']
+budget_wall_s: $(EQUIV_TIMEOUT)
+report_json: 'report.json'
+log_file: 'equiv.log'
+endef
+export LBIST_EQUIV_JOB
+
+define run-lbist-equivalence
+@rm -rf $(LBIST_PNR_OUT)/equiv && mkdir -p $(LBIST_PNR_OUT)/equiv/in
+$(SYNTH_EXE) ref --top $(LBIST_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
+  -o $(LBIST_PNR_OUT)/equiv/in/ref.v --findings $(LBIST_PNR_OUT)/equiv/findings.txt -F $(LBIST_SYNTH_F) \
+  > $(LBIST_PNR_OUT)/equiv/ref.log 2>&1 || { tail -n 5 $(LBIST_PNR_OUT)/equiv/ref.log; exit 1; }
+cp $(LBIST_PNR_RESULTS)/6_final.v $(LBIST_PNR_OUT)/equiv/in/routed.v
+cp -r $(LBIST_PNR_OUT)/synth/stages $(LBIST_PNR_OUT)/equiv/in/stages
+@echo "$$LBIST_EQUIV_JOB" > $(LBIST_PNR_OUT)/equiv/job.yaml
+cd $(LBIST_PNR_OUT)/equiv && $(EQUIV_EXE) --config job.yaml > run.log 2>&1; status=$$?; \
+  grep -h 'Verdict:' equiv.log | cut -c 1-160; exit $$status
+endef
+
+# The layout's own netlist goes into the testbench, renamed ol_lbist_gate behind the shell.
+# OL_GATE_CHAINS and OL_GATE_CHANNELS tell the shell and the reset bench its size.
+LBIST_GATE_CHAINS = $(word 1,$(subst x, ,$(LBIST_GATE_CONFIG)))
+LBIST_GATE_CHANNELS = $(word 2,$(subst x, ,$(LBIST_GATE_CONFIG)))
+LBIST_GATE_SIM = $(SIM_EXE) sim --timescale 1ns/1ps -nospecify -F $(LBIST_PNR_OUT)/gate/gate.f
+
+define run-lbist-gate-test
+@rm -rf $(LBIST_PNR_OUT)/gate && mkdir -p $(LBIST_PNR_OUT)/gate
+sed 's/^module $(LBIST_TOP)(/module $(LBIST_TOP)_gate(/' $(LBIST_PNR_OUT)/synth/$(LBIST_TOP).v \
+  > $(LBIST_PNR_OUT)/gate/$(LBIST_TOP)_gate.v
+printf '%s\n' +define+OL_GATE_CHAINS=$(LBIST_GATE_CHAINS) +define+OL_GATE_CHANNELS=$(LBIST_GATE_CHANNELS) \
+  +incdir+$(abspath rtl) $(abspath rtl/ol_pkg.sv) $(abspath $(LBIST_GATE_SHELL)) \
+  $(abspath $(LBIST_PNR_OUT)/gate/$(LBIST_TOP)_gate.v) $(STDCELL_MODELS) > $(LBIST_PNR_OUT)/gate/gate.f
+$(LBIST_GATE_SIM) --top tb_lbist -F $(LBIST_TB_F) $(LBIST_MODEL_C) $(LBIST_TB_C) \
+  -GCHAINS=$(LBIST_GATE_CHAINS) -GCHANNELS=$(LBIST_GATE_CHANNELS) --seed $(LBIST_GATE_SEED) \
+  -initreg random:$(LBIST_GATE_SEED) +test=$(LBIST_GATE_TEST) +seed=$(LBIST_GATE_SEED) \
+  > $(LBIST_PNR_OUT)/gate/test.log 2>&1; status=$$?; tail -n 3 $(LBIST_PNR_OUT)/gate/test.log; \
+  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(LBIST_PNR_OUT)/gate/test.log
+$(LBIST_GATE_SIM) --top $(basename $(notdir $(LBIST_GATE_RESET_TB))) $(LBIST_GATE_RESET_TB) \
+  > $(LBIST_PNR_OUT)/gate/reset.log 2>&1; status=$$?; tail -n 3 $(LBIST_PNR_OUT)/gate/reset.log; \
+  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(LBIST_PNR_OUT)/gate/reset.log
+endef
