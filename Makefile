@@ -139,6 +139,7 @@ help:
 	@echo "make synth     synthesis of the 16-memory build at 64 MHz, reports in $(SYNTH_OUT)"
 	@echo "make lbist-synth  synthesis of ol_lbist at 64x4 and 128x8, reports in $(BUILD)/lbist-synth"
 	@echo "make pnr       layout of $(PNR_TOP) with its pass check, equivalence and netlist tests"
+	@echo "               then of $(LBIST_TOP) at its defaults (make lbist-pnr alone), in $(LBIST_PNR_OUT)"
 	@echo "make check-tools, make tool-versions"
 
 ci: lint test elab formal mutants coverage
@@ -350,6 +351,7 @@ $(LBIST_SYNTH_RUNS): lbist-synth-%:
 	$(call run-lbist-synthesis,$*)
 
 # Layout, outside CI
+# make pnr lays out ol_mbist_macro and then ol_lbist, which make lbist-pnr lays out alone.
 pnr:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
@@ -358,6 +360,31 @@ pnr:
 	$(PYTHON) syn/pnr/check.py $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_OUT)/check.txt
 	$(run-equivalence)
 	$(run-gate-test)
+	@$(MAKE) --no-print-directory lbist-pnr
+
+# ol_lbist at its defaults, with the interval table in flops and no macro
+LBIST_PNR_CONFIG = syn/pnr_lbist/config.mk
+LBIST_PNR_OUT = $(BUILD)/lbist-pnr
+LBIST_PNR_RESULTS = $(LBIST_PNR_OUT)/flow/results/ihp-sg13g2/$(LBIST_TOP)/base
+LBIST_PNR_REPORTS = $(LBIST_PNR_OUT)/flow/reports/ihp-sg13g2/$(LBIST_TOP)/base
+LBIST_PNR_LOGS = $(LBIST_PNR_OUT)/flow/logs/ihp-sg13g2/$(LBIST_TOP)/base
+# The netlist test runs the layout's netlist, so this must be CHAINSxCHANNELS of the RTL's defaults.
+LBIST_GATE_CONFIG = 64x4
+LBIST_GATE_TEST = st_smoke
+LBIST_GATE_SEED = 1
+LBIST_GATE_SHELL = syn/ol_lbist_gate.sv
+LBIST_GATE_RESET_TB = syn/ol_lbist_reset_tb.sv
+
+.PHONY: lbist-pnr
+
+lbist-pnr:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+	$(run-lbist-pnr-synthesis)
+	$(run-lbist-layout)
+	$(PYTHON) syn/pnr_lbist/check.py $(LBIST_PNR_REPORTS) $(LBIST_PNR_LOGS) | tee $(LBIST_PNR_OUT)/check.txt
+	$(run-lbist-equivalence)
+	$(run-lbist-gate-test)
 
 # tools that make ci needs
 check-tools:
