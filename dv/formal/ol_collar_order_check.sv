@@ -500,7 +500,7 @@ module ol_collar_order_formal
   l_word_state: `OL_QUEUE_INVARIANT property (@(posedge clk_i) disable iff (!rst_ni) word_states_ok);
 
 `ifndef OL_FORMAL_SKIP_SAVE_ORDER
-  // Save order of the window, which the restore bound needs
+  // Save order and live words of the window, which the restore bound and the window data need
   // A word is saved only above every other live word, so the lowest live word, which a restore
   // takes first, has its save data unless it is the first word of an open still at the head.
   localparam logic [WIN_IDX_W-1:0] SECOND_STEP = WIN_IDX_W'(1);
@@ -540,6 +540,19 @@ module ol_collar_order_formal
 
   l_restore_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_check.restore_pending || u_collar.candidate_ready);
+
+  // Own restore, step count and mode
+  l_settle_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !settle_q || (pending == '0 && !window_q));
+  l_mode: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!window_q || u_collar.mode_q == CM_SERVICE) &&
+      (!u_collar.owned_q || u_collar.mode_q == CM_CLAIMED));
+  l_own_restore: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_collar.u_window.restoring_q || (settle_q && u_collar.u_window.step_q == '0));
+  l_step_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.u_window.step_q == '0 ||
+      (u_collar.head_valid && (u_collar.head_flags_q.open || u_collar.head_flags_q.slide ||
+                               u_collar.head_flags_q.close)));
 
   // Live words at every step of the window command at the queue head
   // The live words sit on one run of offsets from the base. An open has saved the words below
@@ -604,7 +617,9 @@ module ol_collar_order_formal
       // the run only
     end else if (u_collar.head_valid && u_collar.head_flags_q.open) begin
       run_ok = head_before == KIND_NONE &&
-          live_run == (u_collar.head_flags_q.row ? run(row_low, row_low + step) : run(0, step));
+          live_run == (u_collar.head_flags_q.row ? run(row_low, row_low + step) : run(0, step)) &&
+          (step == 0 || u_collar.u_window.base_q == u_collar.head_q.addr[ADDR_W-1:2]) &&
+          (!u_collar.head_flags_q.row || step < ROW_WORDS);
     end else if (u_collar.head_valid && u_collar.head_flags_q.slide) begin
       run_ok = head_before == KIND_FULL &&
           live_run == (step < WIN_SLIDE ? run(step, WIN_WORDS) : run(0, step));
@@ -619,14 +634,32 @@ module ol_collar_order_formal
     // leaves the controller's own view.
     kinds_ok = window_q || !row_q;
     for (int unsigned ahead = 0; ahead < QUEUE_DEPTH; ahead++) begin
-      logic [PTR_W-1:0] slot;
-      window_kind_e     next_kind;
+      logic [PTR_W-1:0]      slot;
+      window_kind_e          prior;
+      window_kind_e          next_kind;
+      logic [MAX_ADDR_W-1:0] queued_addr;
+      logic                  window_cmd;
       slot = u_collar.rd_ptr_q + PTR_W'(ahead);
-      next_kind = kind_after(kind_before_q[slot], u_collar.queue_q[slot].kind);
+      prior = kind_before_q[slot];
+      queued_addr = u_collar.queue_q[slot].addr;
+      window_cmd = u_collar.queue_q[slot].kind inside {OP_WIN_OPEN, OP_ROW_OPEN, OP_WIN_SLIDE,
+                                                       OP_WIN_CLOSE};
+      next_kind = kind_after(prior, u_collar.queue_q[slot].kind);
       if (ahead < int'(pending)) begin
-        if (kind_before_q[slot] == KIND_ROW && u_collar.queue_q[slot].kind == OP_WIN_SLIDE) begin
+        // Each command as the controller may send it
+        if (!(prior inside {KIND_NONE, KIND_FULL, KIND_ROW}) ||
+            (window_cmd && (u_collar.mode_q != CM_SERVICE || (queued_addr >> ADDR_W) != '0))) begin
           kinds_ok = 1'b0;
         end
+        unique case (u_collar.queue_q[slot].kind)
+          OP_WIN_OPEN:
+          kinds_ok &= prior == KIND_NONE && queued_addr[1:0] == '0 &&
+              queued_addr <= MAX_ADDR_W'(WORDS - WIN_WORDS);
+          OP_ROW_OPEN: kinds_ok &= prior == KIND_NONE && queued_addr[COL_W-1:0] == '0;
+          OP_WIN_SLIDE: kinds_ok &= prior == KIND_FULL;
+          OP_WIN_CLOSE: kinds_ok &= prior != KIND_NONE;
+          default: ;
+        endcase
         if (ahead + 1 < int'(pending)) begin
           if (kind_before_q[PTR_W'(slot + 1'b1)] != next_kind) begin
             kinds_ok = 1'b0;
@@ -640,6 +673,86 @@ module ol_collar_order_formal
 
   l_live_run: assert property (@(posedge clk_i) disable iff (!rst_ni) run_ok);
   l_kinds: assert property (@(posedge clk_i) disable iff (!rst_ni) flush || kinds_ok);
+
+  // Window address before each queued op
+  // The data job needs the words that the controller believes open to be the live ones, so we
+  // follow the address through the queue as we follow the kind.
+  function automatic logic [ADDR_W-1:0] base_after(input logic [ADDR_W-1:0] previous,
+                                                   input op_kind_e kind,
+                                                   input logic [MAX_ADDR_W-1:0] addr);
+    unique case (kind)
+      OP_WIN_OPEN, OP_ROW_OPEN: return addr[ADDR_W-1:0];
+      OP_WIN_SLIDE: return previous + ADDR_W'(WIN_SLIDE);
+      default: return previous;
+    endcase
+  endfunction
+
+  logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] base_before_q;
+  logic [ADDR_W-1:0]                  view_base;
+
+  assign view_base = ADDR_W'(row_q ? row_base_q : base_q);
+
+  always_ff @(posedge clk_i) begin
+    if (enqueue) begin
+      base_before_q[u_collar.wr_ptr_q] <= view_base;
+    end
+  end
+
+  logic              bases_ok;
+  logic              window_at_base;
+  logic [ADDR_W-1:0] head_base;
+  logic [ADDR_W-1:0] idle_base;
+  int                row_offset;
+
+  always_comb begin
+    head_base = base_before_q[u_collar.rd_ptr_q];
+    idle_base = u_collar.head_valid ? head_base : view_base;
+    bases_ok = (!window_q || row_q ||
+                (base_q[1:0] == '0 && base_q <= MAX_ADDR_W'(WORDS - WIN_WORDS))) &&
+        (!row_q || (row_base_q[COL_W-1:0] == '0 && (row_base_q >> ADDR_W) == '0));
+    for (int unsigned ahead = 0; ahead < QUEUE_DEPTH; ahead++) begin
+      logic [PTR_W-1:0]  slot;
+      logic [ADDR_W-1:0] next_base;
+      window_kind_e      next_kind;
+      slot = u_collar.rd_ptr_q + PTR_W'(ahead);
+      next_base = base_after(base_before_q[slot], u_collar.queue_q[slot].kind,
+                             u_collar.queue_q[slot].addr);
+      next_kind = kind_after(kind_before_q[slot], u_collar.queue_q[slot].kind);
+      if (ahead < int'(pending) &&
+          ((kind_before_q[slot] == KIND_FULL && base_before_q[slot][1:0] != '0) ||
+           (kind_before_q[slot] == KIND_ROW && base_before_q[slot][COL_W-1:0] != '0))) begin
+        bases_ok = 1'b0;
+      end
+      if (ahead < int'(pending) && next_kind != KIND_NONE) begin
+        if (ahead + 1 < int'(pending)) begin
+          bases_ok &= base_before_q[PTR_W'(slot + 1'b1)] == next_base;
+        end else begin
+          bases_ok &= view_base == next_base;
+        end
+      end
+    end
+    // The window part keeps the base of the row or window, and a slide moves it at step 4.
+    row_offset = int'(idle_base[1:0]);
+    window_at_base = 1'b1;
+    if (flush || u_collar.u_window.restoring_q ||
+        (u_collar.head_valid && u_collar.head_flags_q.open)) begin
+      // checked by l_live_run
+    end else if (u_collar.head_valid && u_collar.head_flags_q.slide) begin
+      window_at_base = u_collar.u_window.base_q ==
+          head_base[ADDR_W-1:2] + (ADDR_W - 2)'(step >= WIN_SLIDE);
+    end else if (u_collar.head_valid && u_collar.head_flags_q.close) begin
+      window_at_base = u_collar.u_window.base_q == head_base[ADDR_W-1:2] &&
+          (head_before != KIND_ROW || live_run == run(row_offset + step, row_offset + 2));
+    end else if (idle_kind == KIND_FULL) begin
+      window_at_base = u_collar.u_window.base_q == idle_base[ADDR_W-1:2];
+    end else if (idle_kind == KIND_ROW) begin
+      window_at_base = u_collar.u_window.base_q == idle_base[ADDR_W-1:2] &&
+          live_run == run(row_offset, row_offset + 2);
+    end
+  end
+
+  l_bases: assert property (@(posedge clk_i) disable iff (!rst_ni) flush || bases_ok);
+  l_window_base: assert property (@(posedge clk_i) disable iff (!rst_ni) window_at_base);
 `endif
 
 `ifndef OL_FORMAL_SKIP_ORDER
@@ -785,6 +898,36 @@ module ol_collar_order_formal
       check_known_q  <= known_q;
     end
   end
+
+`ifndef OL_FORMAL_SKIP_SAVE_ORDER
+  // Where the watched word is kept
+  // A word in the window has its data in the shadow buffer, or in the save read in flight while
+  // it is saving. Any other word has its data in the cell that the repair selects.
+  logic [WIN_IDX_W-1:0] watch_entry;
+  logic                 watch_held;
+  logic                 watch_redirected;
+  logic                 watch_saving;
+  cell_e                watch_cell;
+
+  assign watch_entry = watch_q[WIN_IDX_W-1:0];
+  assign watch_held = u_collar.u_window.live[watch_entry] &&
+      u_collar.u_window.high_q[watch_entry] == watch_q[ADDR_W-1:WIN_IDX_W];
+  assign watch_redirected = watch_held && !u_collar.u_window.saving[watch_entry];
+  assign watch_saving = watch_held && u_collar.u_window.saving[watch_entry];
+  assign watch_cell = cell_of(watch_q, mem_repair_o, watch_q);
+
+  l_data_claimed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_collar.mode_q != CM_CLAIMED || known_q == '0);
+  l_data_shadow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !watch_redirected ||
+      ((u_collar.u_window.shadow_q[watch_entry] ^ expect_q) & known_q) == '0);
+  l_data_saving: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !watch_saving || (read_cell_q != CELL_NONE &&
+                        ((cell_q[read_cell_q] ^ expect_q) & known_q) == '0));
+  l_data_cell: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      watch_held || u_collar.mode_q == CM_CLAIMED ||
+      ((cell_q[watch_cell] ^ expect_q) & known_q) == '0);
+`endif
 
   a_data_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !check_q || ((func_rdata_o[DATA_W-1:0] ^ check_expect_q) & check_known_q) == '0);

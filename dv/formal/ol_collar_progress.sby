@@ -1,10 +1,10 @@
 [options]
 mode prove
-
+depth 6
 timeout 1800
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D OL_FORMAL_SKIP_ORDER -D OL_FORMAL_SMALL_OPS -D OL_FORMAL_NO_REPAIR -D OL_FORMAL_QUEUE_PROVED --top ol_collar_order_formal ol_pkg.sv ol_collar_window.sv ol_collar.sv ol_collar_order_check.sv
