@@ -679,9 +679,9 @@ module ol_collar_order_formal
   // follow the address through the queue as we follow the kind.
   function automatic logic [ADDR_W-1:0] base_after(input logic [ADDR_W-1:0] previous,
                                                    input op_kind_e kind,
-                                                   input logic [MAX_ADDR_W-1:0] addr);
+                                                   input logic [ADDR_W-1:0] addr);
     unique case (kind)
-      OP_WIN_OPEN, OP_ROW_OPEN: return addr[ADDR_W-1:0];
+      OP_WIN_OPEN, OP_ROW_OPEN: return addr;
       OP_WIN_SLIDE: return previous + ADDR_W'(WIN_SLIDE);
       default: return previous;
     endcase
@@ -716,7 +716,7 @@ module ol_collar_order_formal
       window_kind_e      next_kind;
       slot = u_collar.rd_ptr_q + PTR_W'(ahead);
       next_base = base_after(base_before_q[slot], u_collar.queue_q[slot].kind,
-                             u_collar.queue_q[slot].addr);
+                             ADDR_W'(u_collar.queue_q[slot].addr));
       next_kind = kind_after(kind_before_q[slot], u_collar.queue_q[slot].kind);
       if (ahead < int'(pending) &&
           ((kind_before_q[slot] == KIND_FULL && base_before_q[slot][1:0] != '0) ||
