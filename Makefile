@@ -390,7 +390,7 @@ lbist-pnr:
 check-tools:
 	@missing=; \
 	for tool in $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SIM_EXE) $(SYNTH_EXE) $(SBY) $(YOSYS) eqy \
-	  yosys-abc yices-smt2 $(PYTHON) shuf cc c++; do \
+	  yosys-abc yices-smt2 bitwuzla $(PYTHON) shuf cc c++; do \
 	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
 	done; \
 	if [ -n "$$missing" ]; then echo "missing on PATH:$$missing"; exit 1; fi
