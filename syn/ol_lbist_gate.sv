@@ -1,7 +1,4 @@
-// Shell that lets the testbench run the synthesized netlist in place of ol_lbist. The netlist is
-// built for one parameter set and renamed ol_lbist_gate, so the shell stops the elaboration when
-// the testbench asks for another. OL_GATE_CHAINS and OL_GATE_CHANNELS are the netlist's CHAINS
-// and CHANNELS, defined by the build.
+// Synthesized netlist of ol_lbist, renamed ol_lbist_gate, in place of the RTL for the testbench
 
 module ol_lbist
   import ol_pkg::*;
@@ -58,6 +55,7 @@ module ol_lbist
     input  logic cut_rst_ack_i
 );
 
+  // The netlist is built for one size, given by the build, and any other stops the elaboration.
   localparam int unsigned GATE_CHAINS = `OL_GATE_CHAINS;
   localparam int unsigned GATE_CHANNELS = `OL_GATE_CHANNELS;
 
