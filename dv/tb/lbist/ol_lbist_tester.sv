@@ -53,6 +53,19 @@ module ol_lbist_tester #(
     return low + rng % (high - low + 1);
   endfunction
 
+  // clk_i of the testbench rises at CLK_FIRST_RISE + k * CLK_PERIOD. A pin that changes at the
+  // same instant races the block's synchronizers in simulation, which a synchronizer's latency
+  // assertion reports, so such a change waits 2 ps.
+  localparam realtime CLK_FIRST_RISE = 7.813ns;
+
+  task automatic clear_of_clk();
+    longint k;
+    realtime offset;
+    k = longint'($floor(($realtime - CLK_FIRST_RISE) / CLK_PERIOD + 0.5));
+    offset = $realtime - CLK_FIRST_RISE - real'(k) * CLK_PERIOD;
+    if (offset < 1ps && offset > -1ps) #2ps;
+  endtask
+
   function automatic void set_test_mode(bit on);
     test_mode_o = on;
   endfunction
@@ -86,9 +99,11 @@ module ol_lbist_tester #(
     align();
     channel_in_o = channel_bits;
     #(next_rise - $realtime);
+    clear_of_clk();
     scan_clk_o = 1'b1;
     #(period / 2);
     channel_out = channel_out_i;
+    clear_of_clk();
     scan_clk_o = 1'b0;
     next_rise += period;
     edges++;
@@ -102,6 +117,7 @@ module ol_lbist_tester #(
     if (scan_en_o !== 1'b1) begin
       align();
       #(next_rise - period / 2 - $realtime);
+      clear_of_clk();
       scan_en_o = 1'b1;
     end
     for (int e = 0; e < count; e++) begin
@@ -132,10 +148,12 @@ module ol_lbist_tester #(
   task automatic capture_window();
     int span;
     align();
+    clear_of_clk();
     scan_en_o = 1'b0;
     span = window_periods();
     next_rise += span * period;
     #(next_rise - period / 2 - $realtime);
+    clear_of_clk();
     scan_en_o = 1'b1;
     windows++;
   endtask
@@ -148,21 +166,26 @@ module ol_lbist_tester #(
     int span;
     realtime start;
     align();
+    clear_of_clk();
     scan_en_o = 1'b0;
     start = $realtime;
     span = window_periods();
     #(draw(int'(2 * CLK_PERIOD / 1ps),
            int'(((2 * settle + pulses) * CLK_PERIOD - 2ns) / 1ps)) * 1ps);
     if (kind == 0) begin
+      clear_of_clk();
       scan_en_o = 1'b1;
     end else begin
+      clear_of_clk();
       scan_clk_o = 1'b1;
       #(period / 2);
+      clear_of_clk();
       scan_clk_o = 1'b0;
     end
     next_rise = start + span * period + period / 2;
     align();
     #(next_rise - period / 2 - $realtime);
+    clear_of_clk();
     scan_en_o = 1'b1;
     windows++;
   endtask
@@ -170,6 +193,7 @@ module ol_lbist_tester #(
   // scan_en_i low with no window to follow, as before an exit
   task automatic stop();
     align();
+    clear_of_clk();
     scan_en_o = 1'b0;
     #(period / 2);
   endtask
