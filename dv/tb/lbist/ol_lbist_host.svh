@@ -66,22 +66,27 @@ localparam bit [11:0] REG_ISO_TIMEOUT = 12'h020;
 localparam bit [11:0] REG_RST_TIMEOUT = 12'h024;
 
 function automatic bit [11:0] reg_mask(int word);
+  /*verilator no_inline_task*/
   return 12'h030 + 12'(4 * word);
 endfunction
 
 function automatic bit [11:0] reg_seed(int interval);
+  /*verilator no_inline_task*/
   return 12'h100 + 12'(16 * interval);
 endfunction
 
 function automatic bit [11:0] reg_count(int interval);
+  /*verilator no_inline_task*/
   return 12'h104 + 12'(16 * interval);
 endfunction
 
 function automatic bit [11:0] reg_expected(int interval);
+  /*verilator no_inline_task*/
   return 12'h108 + 12'(16 * interval);
 endfunction
 
 function automatic bit [11:0] reg_actual(int interval);
+  /*verilator no_inline_task*/
   return 12'h10C + 12'(16 * interval);
 endfunction
 
@@ -107,38 +112,47 @@ localparam int VERDICT_ABORTED = 3;
 localparam int VERDICT_TIMEOUT = 4;
 
 function automatic bit status_busy(bit [31:0] status);
+  /*verilator no_inline_task*/
   return status[0];
 endfunction
 
 function automatic bit status_pending(bit [31:0] status);
+  /*verilator no_inline_task*/
   return status[1];
 endfunction
 
 function automatic int status_verdict(bit [31:0] status);
+  /*verilator no_inline_task*/
   return int'(status[6:4]);
 endfunction
 
 function automatic bit status_fail_valid(bit [31:0] status);
+  /*verilator no_inline_task*/
   return status[8];
 endfunction
 
 function automatic int status_fail_interval(bit [31:0] status);
+  /*verilator no_inline_task*/
   return int'(status[15:12]);
 endfunction
 
 function automatic int status_refusal(bit [31:0] status);
+  /*verilator no_inline_task*/
   return int'(status[19:16]);
 endfunction
 
 function automatic bit status_iso_timeout(bit [31:0] status);
+  /*verilator no_inline_task*/
   return status[20];
 endfunction
 
 function automatic bit status_rst_timeout(bit [31:0] status);
+  /*verilator no_inline_task*/
   return status[21];
 endfunction
 
 function automatic bit [31:0] cfg_word(int length, int pulses, int settle, int divide);
+  /*verilator no_inline_task*/
   return {4'd0, 4'(divide), 1'b0, 3'(settle), 1'b0, 3'(pulses), 3'd0, 13'(length)};
 endfunction
 
@@ -176,12 +190,14 @@ function automatic bit chance(int percent);
 endfunction
 
 task automatic wait_cycles(int count);
+  /*verilator no_inline_task*/
   repeat (count) @(posedge clk);
 endtask
 
 // The CUT model lets an abort lower cut_scan_en_o at any edge without a pulse, so it is told
 // of every CTRL write with ABORT set, and of every START without it, which ends that leave
 function automatic void note_ctrl_write(bit [31:0] data);
+  /*verilator no_inline_task*/
   if (data[1]) cut.abort_seen = 1'b1;
   else if (data[0]) cut.abort_seen = 1'b0;
 endfunction
@@ -193,6 +209,7 @@ int apb_max_wait = 0;
 
 task automatic apb_access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                           input bit [3:0] strb, output bit [31:0] rdata, output bit err);
+  /*verilator no_inline_task*/
   int waits;
   @(negedge clk);
   psel = 1'b1;
@@ -276,6 +293,7 @@ bit jtag_in_reset;
 bit [9:0] jtag_zero;
 
 task automatic jtag_step(input bit tms_value, input bit tdi_value, output bit tdo_value);
+  /*verilator no_inline_task*/
   @(negedge tck);
   tms = tms_value;
   tdi = tdi_value;
@@ -284,12 +302,14 @@ task automatic jtag_step(input bit tms_value, input bit tdi_value, output bit td
 endtask
 
 task automatic jtag_step_shift(input bit tms_value, input bit tdi_value, output bit tdo_value);
+  /*verilator no_inline_task*/
   jtag_step(tms_value, tdi_value, tdo_value);
   if (tdo_en !== 1'b1) jtag_bad_tdo_en++;
 endtask
 
 // From any state to Run-Test/Idle through Test-Logic-Reset
 task automatic jtag_reset_tap();
+  /*verilator no_inline_task*/
   bit tdo_value;
   repeat (5) jtag_step(1'b1, 1'b0, tdo_value);
   jtag_step(1'b0, 1'b0, tdo_value);
@@ -297,6 +317,7 @@ task automatic jtag_reset_tap();
 endtask
 
 task automatic jtag_shift_ir(input bit [3:0] code, output bit [3:0] captured);
+  /*verilator no_inline_task*/
   bit tdo_value;
   jtag_step(1'b1, 1'b0, tdo_value);
   jtag_step(1'b1, 1'b0, tdo_value);
@@ -312,6 +333,7 @@ task automatic jtag_shift_ir(input bit [3:0] code, output bit [3:0] captured);
 endtask
 
 task automatic jtag_select(input bit [3:0] code);
+  /*verilator no_inline_task*/
   bit [3:0] captured;
   jtag_shift_ir(code, captured);
   if (captured !== IR_CAPTURE)
@@ -321,6 +343,7 @@ endtask
 // DR scan from Run-Test/Idle back to Run-Test/Idle with rti cycles there
 task automatic jtag_shift_dr(input bit [63:0] data, input int length, output bit [63:0] captured,
                              input int rti);
+  /*verilator no_inline_task*/
   bit tdo_value;
   captured = '0;
   jtag_step(1'b1, 1'b0, tdo_value);
@@ -342,10 +365,12 @@ endtask
 
 function automatic bit [63:0] jtag_access_word(bit valid, bit write, bit [11:0] addr,
                                                bit [31:0] wdata);
+  /*verilator no_inline_task*/
   return {18'd0, valid, write, addr, wdata};
 endfunction
 
 function automatic void jtag_decode(bit [63:0] captured);
+  /*verilator no_inline_task*/
   jtag_rdata = captured[31:0];
   jtag_ready = captured[32];
   jtag_overrun = captured[33];
@@ -356,6 +381,7 @@ endfunction
 
 // Capture with valid clear: the result of the last access, starting nothing
 task automatic jtag_poll(input int rti = 1);
+  /*verilator no_inline_task*/
   bit [63:0] captured;
   if (jtag_ir != IR_ACCESS) jtag_select(IR_ACCESS);
   jtag_shift_dr(jtag_access_word(1'b0, 1'b0, 12'h0, $urandom), ACCESS_BITS, captured, rti);
@@ -366,6 +392,7 @@ endtask
 // The result is left in jtag_rdata and the flags.
 task automatic jtag_access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                            input int rti = -1);
+  /*verilator no_inline_task*/
   bit [63:0] captured;
   if (rti < 0) rti = jtag_rti_cycles;
   if (jtag_ir != IR_ACCESS) jtag_select(IR_ACCESS);
@@ -374,6 +401,7 @@ task automatic jtag_access(input bit write, input bit [11:0] addr, input bit [31
 endtask
 
 task automatic jtag_write(bit [11:0] addr, bit [31:0] data, bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   jtag_access(1'b1, addr, data);
   if (!jtag_ready || jtag_error !== expect_err || jtag_in_reset)
     tb_fail($sformatf("TAP write of 0x%08h to 0x%03h: ready %b, error %b (expected %b), reset %b",
@@ -381,6 +409,7 @@ task automatic jtag_write(bit [11:0] addr, bit [31:0] data, bit expect_err = 1'b
 endtask
 
 task automatic jtag_read(bit [11:0] addr, output bit [31:0] data, input bit expect_err = 1'b0);
+  /*verilator no_inline_task*/
   jtag_access(1'b0, addr, 32'h0);
   if (!jtag_ready || jtag_error !== expect_err || jtag_in_reset)
     tb_fail($sformatf("TAP read of 0x%03h: ready %b, error %b (expected %b), reset %b", addr,
@@ -390,12 +419,14 @@ endtask
 
 // Resets. Each edge of a reset comes at a random point of the clk_i cycle away from its edges.
 task automatic assert_rst();
+  /*verilator no_inline_task*/
   @(posedge clk);
   #($urandom_range(1_000, 14_000) * 1ps);
   rst_n = 1'b0;
 endtask
 
 task automatic release_rst();
+  /*verilator no_inline_task*/
   @(posedge clk);
   #($urandom_range(1_000, 14_000) * 1ps);
   rst_n = 1'b1;

@@ -40,6 +40,7 @@ longint st_start_edge;
 int st_runs = 0;
 
 function automatic string fault_name(int kind);
+  /*verilator no_inline_task*/
   case (kind)
     STUCK_AT_0: return "stuck-at-0";
     STUCK_AT_1: return "stuck-at-1";
@@ -51,6 +52,7 @@ function automatic string fault_name(int kind);
 endfunction
 
 function automatic int st_patterns();
+  /*verilator no_inline_task*/
   int total;
   total = 0;
   for (int i = st_first; i <= st_last; i++) total += st_count[i];
@@ -58,12 +60,14 @@ function automatic int st_patterns();
 endfunction
 
 function automatic string st_settings();
+  /*verilator no_inline_task*/
   return $sformatf("L %0d P %0d S %0d D %0d intervals %0d..%0d T %0d CUT seed 0x%08h", st_length,
                    st_pulses, st_settle, st_divide, st_first, st_last, st_patterns(), st_cut_seed);
 endfunction
 
 // Table and mask for a run, drawn from the seed
 function automatic void st_random_table(int max_count);
+  /*verilator no_inline_task*/
   for (int i = 0; i < 16; i++) begin
     do st_seed[i] = $urandom; while (st_seed[i] == 0);
     st_count[i] = $urandom_range(1, max_count);
@@ -71,6 +75,7 @@ function automatic void st_random_table(int max_count);
 endfunction
 
 function automatic void st_random_range(int max_intervals);
+  /*verilator no_inline_task*/
   int span;
   span = $urandom_range(1, max_intervals);
   st_first = $urandom_range(0, 16 - span);
@@ -78,6 +83,7 @@ function automatic void st_random_range(int max_intervals);
 endfunction
 
 function automatic void st_random_mask(int percent_masked);
+  /*verilator no_inline_task*/
   for (int w = 0; w < 4; w++) begin
     st_mask[w] = 0;
     for (int b = 0; b < 32; b++) st_mask[w][b] = chance(percent_masked);
@@ -85,28 +91,33 @@ function automatic void st_random_mask(int percent_masked);
 endfunction
 
 function automatic void st_clear_mask();
+  /*verilator no_inline_task*/
   for (int w = 0; w < 4; w++) st_mask[w] = 0;
 endfunction
 
 function automatic void st_clear_faults();
+  /*verilator no_inline_task*/
   st_fault_kind.delete();
   st_fault_chain.delete();
   st_fault_cell.delete();
 endfunction
 
 function automatic bit st_cell_taken(int chain, int position);
+  /*verilator no_inline_task*/
   foreach (st_fault_kind[f])
     if (st_fault_chain[f] == chain && st_fault_cell[f] == position) return 1'b1;
   return 1'b0;
 endfunction
 
 function automatic void st_add_fault(int kind, int chain, int position);
+  /*verilator no_inline_task*/
   st_fault_kind.push_back(kind);
   st_fault_chain.push_back(chain);
   st_fault_cell.push_back(position);
 endfunction
 
 function automatic void st_random_faults(int kind, int number);
+  /*verilator no_inline_task*/
   for (int n = 0; n < number; n++) begin
     int chain;
     int position;
@@ -119,6 +130,7 @@ function automatic void st_random_faults(int kind, int number);
 endfunction
 
 function automatic string st_fault_text();
+  /*verilator no_inline_task*/
   string text;
   text = "";
   foreach (st_fault_kind[f])
@@ -130,6 +142,7 @@ endfunction
 // Both CUT models from the settings. The testbench CUT is rebuilt only when its chains or seed
 // change, and its capture logic must be the model's.
 function automatic bit st_configure_model();
+  /*verilator no_inline_task*/
   int status;
   status = lbm_configure(CHAINS, CHANNELS, st_length, st_pulses, st_settle, st_divide,
                          st_mask[0], st_mask[1], st_mask[2], st_mask[3], st_cut_seed);
@@ -142,6 +155,7 @@ function automatic bit st_configure_model();
 endfunction
 
 function automatic void st_compare_gates();
+  /*verilator no_inline_task*/
   int cells;
   int step;
   int mismatches;
@@ -164,6 +178,7 @@ function automatic void st_compare_gates();
 endfunction
 
 function automatic void st_build_cut();
+  /*verilator no_inline_task*/
   if (st_built_length != st_length || st_built_seed != st_cut_seed) begin
     if (cut.configure(st_length, st_cut_seed) != 0) begin
       tb_fail($sformatf("testbench CUT refused L %0d seed 0x%08h", st_length, st_cut_seed));
@@ -181,6 +196,7 @@ function automatic void st_build_cut();
 endfunction
 
 function automatic bit st_model_run(string what);
+  /*verilator no_inline_task*/
   int status;
   status = lbm_run(st_first, st_last);
   if (status != 0) tb_fail($sformatf("model run (%s) returned %0d: %s", what, status, st_settings()));
@@ -189,6 +205,7 @@ endfunction
 
 // Fault-free and faulty signatures, the EXPECTED values and the model's outcome
 function automatic void st_predict();
+  /*verilator no_inline_task*/
   int fail_first;
   if (!st_configure_model()) return;
   for (int i = 0; i < 16; i++) void'(lbm_set_interval(i, st_seed[i], st_count[i], 32'h0));
@@ -263,6 +280,7 @@ task automatic st_program_table();
 endtask
 
 function automatic longint st_bound();
+  /*verilator no_inline_task*/
   return longint'(st_patterns()) * (st_length + st_pulses + 2 * st_settle + 2) + st_length + 64;
 endfunction
 
@@ -284,6 +302,7 @@ bit pins_unknown[16];
 int pins_si_errors;
 
 function automatic void pins_start();
+  /*verilator no_inline_task*/
   pins_on = 1'b1;
   pins_check_si = longint'(st_patterns() + 1) * st_length * CHAINS <= 2_000_000;
   pins_in_load = 1'b0;
@@ -300,6 +319,7 @@ endfunction
 // The first shift of an interval takes the phase shifter of the seed stepped some times, which
 // is found here from the model's own chain inputs
 function automatic void pins_start_interval();
+  /*verilator no_inline_task*/
   int unsigned seed;
   int unsigned ring;
   bit found;
@@ -323,6 +343,7 @@ function automatic void pins_start_interval();
 endfunction
 
 function automatic void pins_new_load();
+  /*verilator no_inline_task*/
   int previous;
   pins_in_load = 1'b1;
   if (pins_load == 0) begin
@@ -354,6 +375,7 @@ function automatic void pins_new_load();
 endfunction
 
 function automatic void pins_shift_edge();
+  /*verilator no_inline_task*/
   logic [31:0] lane;
   string where;
   if (!pins_in_load) pins_new_load();
@@ -401,6 +423,7 @@ end
 
 // START, then wait for done by the interrupt or by polling
 task automatic st_start(output bit ended);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   longint limit;
   longint deadline;
@@ -519,6 +542,7 @@ task automatic st_check(string what);
 endtask
 
 task automatic st_run(string what);
+  /*verilator no_inline_task*/
   bit ended;
   st_build_cut();
   st_predict();
@@ -529,6 +553,7 @@ endtask
 
 // Random settings from the given chain lengths
 function automatic void st_random_settings(int lengths[$]);
+  /*verilator no_inline_task*/
   st_length = lengths[$urandom_range(0, lengths.size() - 1)];
   st_pulses = $urandom_range(1, 4);
   st_settle = chance(50) ? 1 : 7;
@@ -536,6 +561,7 @@ function automatic void st_random_settings(int lengths[$]);
 endfunction
 
 function automatic void st_random_irq_enable();
+  /*verilator no_inline_task*/
   st_irq_enable = chance(80) ? (IRQ_DONE | IRQ_FAIL) : 32'($urandom_range(0, 3));
 endfunction
 
@@ -662,6 +688,7 @@ endtask
 
 // Chains reached by an X from the cell within P - 1 capture pulses, masked by the static mask
 function automatic bit st_mask_x_cone(int chain, int position, int max_masked);
+  /*verilator no_inline_task*/
   int frontier[$];
   int next_frontier[$];
   bit reached[int];
