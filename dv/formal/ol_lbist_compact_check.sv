@@ -23,9 +23,7 @@ module ol_lbist_compact_check
     logic [LANES-1:0] lanes;
     lanes = '0;
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      if (chains[c]) begin
-        lanes[c%LANES] = !lanes[c%LANES];
-      end
+      lanes[c%LANES] = lanes[c%LANES] ^ chains[c];
     end
     return lanes;
   endfunction
@@ -35,9 +33,7 @@ module ol_lbist_compact_check
     logic [CHANNELS-1:0] channels;
     channels = '0;
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      if (chains[c]) begin
-        channels[c%CHANNELS] = !channels[c%CHANNELS];
-      end
+      channels[c%CHANNELS] = channels[c%CHANNELS] ^ chains[c];
     end
     return channels;
   endfunction
@@ -93,10 +89,11 @@ module ol_lbist_compact_check
     end
   end
 
+  // The CUT's first unload may hold unknown bits, which must reach the same lanes
   a_lanes: assert property (@(posedge dp_clk_i) disable iff (!rst_ni)
-      lane_o.lanes == lanes_of(kept_q));
+      lane_o.lanes === lanes_of(kept_q));
   a_channels: assert property (@(posedge dp_clk_i) disable iff (!rst_ni)
-      channel_o == (ext_i ? channel_q : '0));
+      channel_o === (ext_i ? channel_q : '0));
   a_lane_tags: assert property (@(posedge dp_clk_i) disable iff (!rst_ni)
       lane_o.valid == valid_q[1] && lane_o.last == last_q[1]);
 
@@ -108,11 +105,11 @@ module ol_lbist_compact_check
 
   a_lanes_sva: assert property (@(posedge dp_clk_i) disable iff (!rst_ni)
       edges_q >= 2'd2 && !$past(clear) && !$past(clear, 2) |->
-      lane_o.lanes == lanes_of($past(sampled, 2) & $past(observed)));
+      lane_o.lanes === lanes_of($past(sampled, 2) & $past(observed)));
   a_channels_sva: assert property (@(posedge dp_clk_i) disable iff (!rst_ni)
       edges_q == 2'd3 && ext_i && $past(ext_i) && !$past(clear) && !$past(clear, 2)
       && !$past(clear, 3) |->
-      channel_o == channels_of($past(sampled, 3) & $past(observed, 2)));
+      channel_o === channels_of($past(sampled, 3) & $past(observed, 2)));
   a_channels_low_sva: assert property (@(posedge dp_clk_i) disable iff (!rst_ni)
       !ext_i |-> channel_o == '0);
   a_lane_tags_sva: assert property (@(posedge dp_clk_i) disable iff (!rst_ni)
