@@ -8,25 +8,10 @@ built would be listed here too, and release 1.0 has none.
 Missed targets
 --------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Best figure and reason
-   * - 90% of the branches of every file, and every cover point of the test plan
-     - ``make coverage`` measured 98.3% of lines and 96.5% of branches of ``rtl/`` in total, and
-       every file reaches 90% of both but ``rtl/ol_online.sv``, with 95.7% of its lines and
-       86.4% (76 of 88) of its branches. The runs of the coverage list never abort a walk in the
-       cycle it selects a memory or in a slide, never skip an in-field member whose weight alone
-       exceeds the budget, and never reach a software repair served beside a walk at its
-       boundary. Two default arms (``default: ;``, ``state_d = OL_IDLE;``) count as well,
-       because the exclusions match a line by its text and the same text stands on reachable
-       lines. The directed tests that aim at these cases run in the simulator but are not all
-       in the coverage list. The runs hit 70 of 83 cover points. ``c_pop_empty`` of ``ol_diag``
-       cannot be hit at the top level (see Weaknesses). The other twelve (``c_inject_held`` of
-       ``ol_march``, ``c_exhausted`` of ``ol_repair``, ``c_queue_full`` of ``ol_resp`` and nine
-       cover statements of the fail FIFO, engine and comparator checkers) have not been
-       analysed. The verification document, section "Coverage", lists them.
+No target of ``ol_mbist`` is missed. ``make coverage`` measured every file of ``ol_mbist`` at
+90% of lines and of branches or more, ``rtl/ol_online.sv`` at 90.9% of its branches, and hit
+all 78 cover points that simulation can reach (see the verification document, section
+"Coverage").
 
 Weaknesses
 ----------
@@ -36,10 +21,15 @@ Weaknesses
 
    * - Item
      - Reason
-   * - ``c_pop_empty`` of ``ol_diag`` cannot be hit in the coverage builds
-     - The register file pops the fail FIFO only when it is not empty (its assertion
-       ``a_pop_nonempty``), so at the top level a pop never meets an empty FIFO. ``ol_diag`` has
-       no unit testbench, so only a harness that drives it directly can reach the point.
+   * - Four cover points are reached only by the proof harnesses, and one is removed
+     - The register file pops the fail FIFO only while it holds an entry (``a_pop_nonempty``), so
+       ``c_pop_empty`` now stands in the ``ol_diag`` harness. The FIFO and comparator checkers
+       bound in simulation follow only the first entry or expectation after reset, so their
+       order checks see that one alone, and ``c_late_pop`` and ``c_tracked_late``, which need a
+       later one, stand in the harnesses too. The engine's credits keep at most 13 expectations
+       of a memory outstanding in a queue of 16, so ``c_full`` of the comparator checker stands
+       in its harness and ``c_queue_full`` of ``ol_resp``, the same state, is removed. The
+       verification document, section "Cover points", gives each outcome.
    * - ``watch_members`` relies on the coverage build's optimisation
      - It forks a watcher per member in a loop, with the member index in an automatic variable.
        Verilator 5.052 with ``-O0`` hands every such process the last index, so the coverage

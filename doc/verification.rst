@@ -850,7 +850,7 @@ to: the engine checker gets the build's ``NUM_MEMS`` and accepts every index of 
 address, and each stage gets a checker with its own width and stage count. The small sizes in
 the table below belong to the proof harnesses alone. In simulation ``track_i`` is tied high, so
 the collar checker follows each op in turn and the comparator and FIFO checkers follow the first
-entry of a run.
+entry after the controller reset.
 
 Properties about one op or entry among many follow a single one, picked by a free input
 (``track_i``) at its push and never again. Because the pick is free, the proof covers every op.
@@ -1486,11 +1486,13 @@ are in the list again.
 Results
 ~~~~~~~
 
-``make coverage`` ran as the last step of ``.ci/run`` on the release tree, in a fresh clone on an
-eight-core machine, and every one of its 57 runs passed. The top-level build took 362 s and the
-runs 453 s of wall-clock time (1,761 s of CPU). The figures below are from the
-merge of all runs, with every instance folded together and the exclusions of
-``dv/coverage/exclusions.tsv`` applied.
+``make coverage`` ran with every run of the present list, and all 62 runs passed. The machine
+was shared with other work (load average 30 to 40 on eight cores), so the top-level build took
+1,486 s and the runs 1,769 s of wall-clock time. The figures below are from the merge of all
+runs, with every instance folded together and the exclusions of ``dv/coverage/exclusions.tsv``
+applied. The chain testbench of that run also held the logic BIST next to the four instances, so
+the report listed the files of ``ol_lbist`` and its clock cells too. They are left out of the
+table and of its total, which are those of ``ol_mbist``.
 
 .. list-table::
    :header-rows: 1
@@ -1508,7 +1510,7 @@ merge of all runs, with every instance folded together and the exclusions of
      - 19 of 19 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_bira.sv``
-     - 114 of 115 (99.1%)
+     - 114 of 114 (100.0%)
      - 42 of 42 (100.0%)
    * - ``rtl/ol_collar.sv``
      - 144 of 144 (100.0%)
@@ -1529,14 +1531,14 @@ merge of all runs, with every instance folded together and the exclusions of
      - 7 of 7 (100.0%)
      - 8 of 8 (100.0%)
    * - ``rtl/ol_online.sv``
-     - 133 of 139 (95.7%)
-     - 76 of 88 (86.4%)
+     - 137 of 138 (99.3%)
+     - 80 of 88 (90.9%)
    * - ``rtl/ol_pkg.sv``
      - 34 of 34 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_repair.sv``
-     - 185 of 202 (91.6%)
-     - 77 of 84 (91.7%)
+     - 185 of 201 (92.0%)
+     - 78 of 84 (92.9%)
    * - ``rtl/ol_resp.sv``
      - 17 of 17 (100.0%)
      - 10 of 10 (100.0%)
@@ -1550,7 +1552,7 @@ merge of all runs, with every instance folded together and the exclusions of
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_sched.sv``
-     - 116 of 117 (99.1%)
+     - 116 of 116 (100.0%)
      - 61 of 64 (95.3%)
    * - ``rtl/ol_sched_collars.sv``
      - 74 of 74 (100.0%)
@@ -1574,17 +1576,22 @@ merge of all runs, with every instance folded together and the exclusions of
      - 84 of 84 (100.0%)
      - 60 of 60 (100.0%)
    * - total
-     - 1,428 of 1,453 (98.3%)
-     - 714 of 740 (96.5%)
+     - 1,432 of 1,449 (98.8%)
+     - 719 of 740 (97.2%)
 
-Every file but ``rtl/ol_online.sv`` reaches 90% of lines and of branches. That file reaches
-95.7% of its lines and 86.4% of its branches, so the target is missed there and listed in the
-known issues. The runs hit 70 of the 83 cover points. The missed ones are ``c_pop_empty`` of
-``ol_diag``, ``c_inject_held`` of ``ol_march``, ``c_exhausted`` of ``ol_repair`` and
-``c_queue_full`` of ``ol_resp`` in the RTL, and nine cover statements of the bound checkers of
-the fail FIFO (``c_late_pop``, ``c_push_pop_nearly_full``, ``c_retention_head``), the engine
-(``c_down``, ``c_four_slots``, ``c_injected_idle``, ``c_mask_shrunk``) and the comparator
-(``c_full``, ``c_tracked_late``). The full list is at the end of ``build/coverage/report.txt``.
+Every file reaches 90% of lines and of branches. ``rtl/ol_online.sv`` reaches 99.3% of its lines
+and 90.9% of its branches. Its eight branches that no run takes are the waits of ``OL_OPEN``,
+``OL_FENCE``, ``OL_SLIDE``, ``OL_CLOSE``, ``SV_OPEN``, ``SV_FENCE`` and ``SV_CLOSE`` for the engine to
+take a window command, and a collar reset while the walk selects or ends or while a repair
+window runs with no walk. The walk sends a window command only with the engine idle, after a
+state that waits for the memory's credits or its fence beat, and in every run the engine took
+the command in its first cycle. These arms are no defaults, so they stay in the counts. The one
+line it misses is the empty default arm of the row result, the arm of a row update cancelled by
+a collar reset, which the walk ignores.
+
+The runs hit every one of the 78 cover points that simulation can reach, and ``make formal``
+reaches the four that stand in the proof harnesses (see below). The full list is at the end of
+``build/coverage/report.txt``.
 
 Cover points
 ~~~~~~~~~~~~
