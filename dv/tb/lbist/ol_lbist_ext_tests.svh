@@ -317,8 +317,8 @@ task automatic ex_shift(string where, logic [CHANNELS-1:0] bits[]);
       if (out[e][k] !== model_out[k]) begin
         mismatches++;
         if (mismatches <= 4)
-          tb_fail($sformatf("%s: %s (session edge %0d) channel %0d is %b, model %b", where,
-                            ex_edge_name(index), index, k, out[e][k], model_out[k]));
+          tb_fail($sformatf("%s: edge %0d (session edge %0d) channel %0d is %b, model %b",
+                            where, e, index, k, out[e][k], model_out[k]));
       end
     end
   end
@@ -841,6 +841,53 @@ task automatic test_ex_proto(int rounds);
   $display("%0d loads, %0d channel bits compared", ex_cubes_loaded, ex_compared);
 endtask
 
+// Loads cut short by a capture window in the header, the initialization or the shift phase.
+// The window restarts the phase count, so the full load after it must match the model. A cut
+// in the header comes after header_min edges or more. With one edge, scan_en_i is high for one
+// period only, which at 32 MHz is less than the three cycles its rise may take to synchronize.
+task automatic test_ex_partial(int rounds, int header_min);
+  string where;
+  logic [CHANNELS-1:0] bits[];
+  logic [CHANNELS-1:0] part[];
+  int loads;
+  int cut_at;
+  int phase;
+
+  ex_bring_up();
+  for (int round = 0; round < rounds; round++) begin
+    where = $sformatf("partial loads, round %0d", round);
+    ex_setup($urandom_range(8, 96), $urandom_range(1, 4), $urandom_range(1, 7));
+    if (!ex_make_cubes(7, 25, 1'b0)) return;
+    st_clear_faults();
+    ex_apply_faults();
+    loads = ex_loads();
+    ex_enter(chance(40));
+    ex_watchdog(loads);
+    for (int m = 0; m < loads; m++) begin
+      if (m % 2 == 1 && m < loads - 1) begin
+        phase = (m / 2) % 3;
+        case (phase)
+          0: cut_at = $urandom_range(header_min, (header_min == 1) ? 1 : ex_header);
+          1: cut_at = $urandom_range(ex_header + 1, ex_header + ex_init);
+          default: cut_at = $urandom_range(ex_header + ex_init + 1, ex_load - 1);
+        endcase
+        ex_load_bits(m, bits);
+        part = new[cut_at];
+        foreach (part[e]) part[e] = bits[e];
+        ex_shift($sformatf("%s, load %0d cut after %0d edges", where, m, cut_at), part);
+        ex_check_cells($sformatf("%s, load %0d cut after %0d edges", where, m, cut_at));
+      end else begin
+        ex_do_load(where, m, 1'b1);
+      end
+      if (m < loads - 1) ex_capture($sformatf("%s, capture %0d", where, m), 1'b1);
+    end
+    ex_flush(where);
+    ex_expect_ext({where, ", end"}, 4'b1011);
+    ex_exit(where, 1'b0);
+  end
+  $display("%0d loads, %0d channel bits compared", ex_cubes_loaded, ex_compared);
+endtask
+
 // Exit requested in mid-shift (round 0 over the TAP, round 1 by test_mode_i), taken after the
 // burst of the next window. Round 0 also has START refused in external mode, round 1 an entry
 // refused without test_mode_i, and round 2 keeps PROTO_ERR through the exit and a refused
@@ -1113,6 +1160,8 @@ task automatic run_ext_test(input string name, output bit found);
     "ext_proto": test_ex_proto(3);
     "ext_exit": test_ex_exit();
     "ext_rst": test_ex_rst(2);
+    "ext_partial": test_ex_partial(2, 2);
+    "ext_partial_one": test_ex_partial(2, 1);
     "ext_reentry": test_ex_reentry(2);
     default: found = 1'b0;
   endcase
