@@ -2702,7 +2702,10 @@ fixed.
        the row takes entry 0 and the rerun passes, and a free-row request for row 2 written
        while the last window runs, which the walk serves at its last boundary with a close,
        the repair window and no reopen (exactly ``2 << col_bits`` test operations more than the
-       walk). A last request with both entries taken is refused with the repair interrupt.
+       walk). A last request with both entries taken is refused with the repair interrupt. A
+       copy of ``ol_online`` that ignores an abort while it selects failed the test on its own
+       check, and one that reopens after the repair window at the last boundary failed on
+       ``a_start_range``.
      - passing
    * - ``fifo_pop_gaps``
      - 1, 16
