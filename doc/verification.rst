@@ -2396,7 +2396,10 @@ fixed.
        for the restore collision and the row-fast commit, and in the requested row for the two
        software repairs. The other three use their case files. The requests are handed to the
        model at the save of the row or after the walk has passed it, and the full FIFO is
-       compared with the start of the log that the model writes while it follows the walk.
+       compared with the start of the log that the model writes while it follows the walk. A
+       copy of the collar window that writes a functional write into the shadow entry without
+       its bit mask passed ``infield_busy_abort`` and failed ``infield_busy_abort_writes`` at
+       once, on a restore the model did not expect.
      - passing
    * - ``infield_save_sweep_writes``
      - 1, 16
