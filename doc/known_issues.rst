@@ -43,15 +43,6 @@ Weaknesses
        structural crossing check is run. That the handshake holds the data steady while it is
        sampled is checked only by the TAP's assertions in simulation, and the bound leaves the
        two clock trees' latencies out.
-   * - The proved restore bound is looser than the steal rule gives
-     - ``make formal`` proves at most 3 cycles between restore writes and 32 cycles for a full
-       window, over closes (row opens included) and the collar's own restore
-       (``ol_collar_restore``). The steal rule gives 2 and 24, and the job that states them is
-       undecided (see Failing tests).
-   * - The window data is checked in simulation only
-     - Until ``ol_collar_data`` is decided, functional data through windows and repair windows
-       is checked by the testbench against the reference model, and at protocol level by the
-       Murphi models.
    * - The window proofs cover one small collar
      - The window harness of ``ol_collar`` has 16 words of 2 bits, one column bit and no
        register stage, so repair windows over rows of four words, wider words and the stages
@@ -145,31 +136,7 @@ Weaknesses
 Undecided proofs
 ----------------
 
-Two formal jobs are listed in ``dv/formal/known.list``, so ``make formal`` stops them at 300 s
-and reports them apart as not decided. The looser restore bound of 3 and 32 cycles is proved
-(``ol_collar_restore``), and functional reads are checked in simulation by the functional
-monitor and the reference model.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Job
-     - State
-   * - ``ol_collar_progress``, the steal rule's restore bound (2 cycles between restore
-       writes, 24 for a full window, slides counted) with the save-order and live-run
-       invariants
-     - Undecided. ``make formal`` stops it at 300 s. PDR did not finish within 1800 s in
-       earlier full runs, nor in a run of its own of 25 minutes. k-induction at depth 6 with
-       the live words of every window command at every step (``l_live_run``, ``l_kinds``)
-       stops at ``l_live_run``, whose counterexample to induction has not been analysed. No
-       counterexample to the bound was found, and a planted steal after three blocked cycles
-       fails it at cycle 8.
-   * - ``ol_collar_data``, every functional read in service returns the last functional write,
-       through windows, repair windows and soft repairs
-     - Undecided. ``make formal`` stops it at 300 s, and PDR ran out of 1800 s in every full
-       run so far. Its cover job reaches a checked read from a spare row
-       after a repair window, and two planted faults (a shadow write without its bit mask, a
-       row open that saves one word fewer) fail it at cycles 8 and 12.
+No formal job is listed in ``dv/formal/known.list``, so every job of ``make formal`` is decided.
 
 Failing tests
 -------------

@@ -866,7 +866,9 @@ progress and data. The order and restore jobs prove the queue invariants (``l_co
 ``l_head``, ``l_head_flags``, ``l_window``, ``l_word_state``) by k-induction. The progress and
 data jobs take them as assumptions, which is sound because their harnesses only narrow the
 order job's inputs. They send ops on the memory's own addresses with one test pattern, and the
-progress job also keeps the repair register empty, which none of its properties reads.
+progress job also keeps the repair register empty, which none of its properties reads. The
+progress and data jobs prove the window invariants themselves (save order, live words and
+window address), and the data job adds the invariants of the watched word.
 
 .. list-table::
    :header-rows: 1
@@ -944,14 +946,29 @@ that row is caught. Any other update (a boot load, a BIRA load, a change while c
 dirty, a spare I/O change) is allowed but voids the known bits, as the specification leaves the
 data of such remapped rows undefined.
 
+We prove ``a_data_read`` by k-induction with invariants that say where the watched word is
+kept. While the word is live in the window and redirected, its shadow entry holds the known
+bits of the last write (``l_data_shadow``). While it is saving, the cell that the save read in
+flight addresses holds them (``l_data_saving``), and otherwise the cell that the repair outputs
+select for it does (``l_data_cell``). No bit is known while the collar is claimed
+(``l_data_claimed``). A row repair in service keeps the known bits only for a row of the window
+that the controller has open, so the job also needs the words of that window to be the live
+ones. The harness therefore follows the window address through the queue next to its kind
+(``l_bases``), and ``l_window_base`` ties it to the base register of the window part. A cover
+run with each job's own settings (progress at depth 40, data at depth 24) reaches every cover
+statement of the harness. A shadow write without its bit mask fails the data job at cycle 7 and
+a row open that saves one word fewer at cycle 4, and an inverted shadow read fails
+``a_data_read`` at cycle 7.
+
 Results
 ~~~~~~~
 
 ``make formal`` runs half as many jobs side by side as there are cores, because an induction
 job runs two solvers, and every job file allows 1800 s. The times below are wall-clock times of
 each job in one run of ``make formal JOBS=8``, four jobs side by side, on a machine shared with
-other work (load average 22 to 45). The whole run took 7 min 42 s, with the two listed jobs
-stopped at 300 s.
+other work (load average 22 to 45). The whole run took 7 min 42 s. The progress and data jobs
+were undecided in that run. Their times below come from a later run of ``make formal JOBS=4``
+(6 min 11 s in all, load average 35 to 60), after the invariants described below were added.
 
 .. list-table::
    :header-rows: 1
@@ -1120,21 +1137,22 @@ stopped at 300 s.
        cycles without a write, and a full window is back in service within 24 cycles of its
        start (``a_restore_*`` with ``STALL_LIMIT`` 2, ``ol_collar_progress.sby``). The save
        order that this needs holds in every state (``l_span``, ``l_save_top``,
-       ``l_save_alone``, ``l_restore_ready``), and so does the run of live words at every step
-       of the window command at the queue head (``l_live_run``, ``l_kinds``)
+       ``l_save_alone``, ``l_restore_ready``), and so do the live words and the base of the
+       window at every step of the window command at the queue head (``l_live_run``,
+       ``l_kinds``, ``l_bases``, ``l_window_base``)
      - ``ol_collar`` with windows
-     - prove (PDR)
-     - undecided, a known issue
-     - stopped at 300 s, and at 1800 s in ``make formal-long``
+     - prove (k-induction, depth 6)
+     - pass
+     - 14 s
      - The saves of an open or slide, which no property times
    * - Every functional read of a word in service returns the last functional write of each
        of its bits, through opens, row opens, slides, closes, the collar's own restore after a
        flush, and a row repair taken while the window holds the row (``a_data_read``,
        ``ol_collar_data.sby``)
      - ``ol_collar`` with windows and a macro model
-     - prove (PDR)
-     - undecided, a known issue
-     - stopped at 300 s, and at 1800 s in ``make formal-long``
+     - prove (k-induction, depth 6)
+     - pass
+     - 31 s
      - Spare I/O changes in service, which the controller never makes. Reads while claimed or
        dirty, which are refused.
    * - During a soft or row repair, the image that holds every slot equals the image kept by the
@@ -1163,7 +1181,7 @@ collar jobs. Nothing is lost or duplicated in the credits (``a_credit_*`` of ``o
 the collar jobs, ``a_staged_credit``), in the expectation queue (``a_queue_count``,
 ``a_compare_count`` and ``a_tracked_compare`` of ``ol_resp``) or in the fail FIFO (``a_order``,
 ``a_count`` and ``a_retire`` of ``ol_diag``). That no functional write is lost or served
-twice through a window is ``a_data_read``, which is still undecided. The repair window of a
+twice through a window is ``a_data_read``. The repair window of a
 software repair in service is part of each window job, because the harness sends
 ``OP_ROW_OPEN`` like any other window command, and the data job lets the controller take a
 spare for the row while it is open. Its cover job reaches a checked read of a word that the
@@ -1192,13 +1210,22 @@ open has saved the words below its step, a slide has restored the words below it
 then saved up to it, and a close or the collar's own restore takes the run from the bottom.
 Between commands the run is the window last opened (none, all eight words or one row), and a
 model of the window before each queued op (``l_kinds``) tells which. For example, a slide at
-the head at step 2 has offsets 2 to 7 live, and at step 5 offsets 0 to 4 of the new base. These
-invariants hold in the base case to depth 6, and k-induction at depth 6 now stops at
-``l_live_run`` itself, with a counterexample to induction that we have not analysed yet. PDR would find an inductive
-set itself, but it has never finished within the job's 1800 s, so the job is listed in
-``dv/formal/known.list`` and in the known issues. Without the save order the bound that
-k-induction proves is the old one, 3 cycles and 32 for a full window, counted over closes and
-the own restore.
+the head at step 2 has offsets 2 to 7 live, and at step 5 offsets 0 to 4 of the new base.
+These invariants alone were still not inductive. Each counterexample to induction started from
+a state that the controller never makes: the collar's own restore with ops queued behind it, a
+slide or close queued with no window open, a row open at its fourth step, or an open at an
+unaligned base. The job therefore also proves that from a flush until the collar is test-idle
+nothing is queued and the controller has no window open (``l_settle_empty``). It also proves
+that the own restore runs with the step count at zero (``l_own_restore``), that the step count
+is zero unless a window command is at the queue head (``l_step_head``), and that only service
+has a window open and only claimed mode owns the port (``l_mode``). ``l_kinds`` also requires
+every queued window command to be one the controller may send after the ops ahead of it, and an
+open to be aligned and in range. For an open at the head, ``l_live_run`` also holds its base
+and, for a row open, a step below two. With these, k-induction at depth 6 closes. Bitwuzla
+decides it in seconds, while Yices did not finish the induction step within 10 minutes on the
+loaded machine. A planted steal after three blocked cycles fails the job, and bounded checking
+reaches the failure at cycle 8. The restore job (``ol_collar_restore``) still proves the looser
+bound of 3 cycles and 32 for a full window without the save order.
 
 The image harness wires ``ol_repair`` to two collars as the top does. The capture, shift and
 update strobes pass two stages per collar, which clear while the collars are isolated, and each
