@@ -218,6 +218,10 @@ The CUT model cannot see an abort on its pins, so ``reg_write`` and the TAP host
 ``cut.abort_seen`` at every write of ``CTRL`` with ABORT set. A write with START alone and the
 fall of ``iso_req_o`` clear it again.
 
+A tester that breaks the capture-window protocol can move scan enable next to a burst, so the
+tests that do so on purpose set ``cut.protocol_break``, which pauses the settle and burst-length
+checks.
+
 External mode is marked by ``cut_external``, which the tests that enter it raise. Shift pulses
 of ``scan_clk_i`` fall between the ``clk_i`` edges there, so a tester must keep its edges more
 than 2 ps away from those of ``clk_i``.
@@ -413,8 +417,9 @@ cores. The key-on run took 16 s and printed ``run_time cycles=1372302 bound=1392
 edge 255, ``irq_done_o`` rising at edge 1,372,563, and 7 cycles of handshake waits. That is 134
 cycles per pattern (L + P + 2S) and 142 more, 20,530 cycles inside the bound.
 
-The testbench of commit ``afc5e95`` also built with Verilator 5.052 and ``--timing``, with the reference model and the
-CUT in C. ``st_smoke``, ``st_sweep_len3``, ``st_at_speed``, ``st_x_masked``, ``st_intervals`` and
-``st_len1`` passed there at seed 5 in the 64x4 build. The control tests were not yet part of it. Verilator stops at the first ``$error``
-unless ``+verilator+error+limit`` is raised, and it has no X, so ``st_x_unmasked`` cannot fire the
-MISR's assertion there.
+The testbench of commit ``5ef257f`` builds with Verilator 5.052 and ``--timing``, with the
+reference model and the CUT in C. With the flags of the coverage build but without coverage the
+build took 193 s, and every one of the 54 runs of the 64x4 build in the list passed there,
+``st_key_on`` included. Verilator has no X, so an X source captures a known value there and
+``st_x_unmasked`` passes without the MISR's assertion. A coverage list should leave that run
+out. Verilator also stops at the first ``$error`` unless ``+verilator+error+limit`` is raised.
