@@ -420,6 +420,6 @@ cycles per pattern (L + P + 2S) and 142 more, 20,530 cycles inside the bound.
 The testbench of commit ``5ef257f`` builds with Verilator 5.052 and ``--timing``, with the
 reference model and the CUT in C. With the flags of the coverage build but without coverage the
 build took 193 s, and every one of the 54 runs of the 64x4 build in the list passed there,
-``st_key_on`` included. Verilator has no X, so an X source captures a known value there and
+``st_key_on`` included. Verilator has no X, so an X at ``chain_so_i`` reaches the block as a 1 and
 ``st_x_unmasked`` passes without the MISR's assertion. A coverage list should leave that run
 out. Verilator also stops at the first ``$error`` unless ``+verilator+error+limit`` is raised.
