@@ -67,7 +67,8 @@ module ol_lbist_misr
   `OL_ASSERT_KNOWN(a_step_known, step_i, clk_i, rst_ni)
   `OL_ASSERT(a_tags_known, step_i |-> !$isunknown({clear_i, lane_i.valid, lane_i.last}), clk_i,
              rst_ni)
-  `OL_ASSERT(a_lanes_known, step_i && lane_i.valid |-> !$isunknown(lane_i.lanes), clk_i, rst_ni)
+  // A clear edge drops whatever the lane register still holds from an earlier session
+  `OL_ASSERT(a_lanes_known, compact |-> !$isunknown(lane_i.lanes), clk_i, rst_ni)
   `OL_ASSERT(a_last_with_valid, step_i && lane_i.last |-> lane_i.valid, clk_i, rst_ni)
   `OL_COVER(c_signature, sig_valid_o, clk_i, rst_ni)
 
