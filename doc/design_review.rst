@@ -434,3 +434,76 @@ and return stages of the memory, and memory 0 of the default build has two of ea
        cycle, so a pop there reads zero. The interface specification (Response analysis and
        diagnosis) now gives both cases.
      - ``log_start_clears_fifo``, and the ``ol_diag`` proof
+
+Logic BIST plan
+---------------
+
+The plan of ``ol_lbist`` was reviewed once before its RTL was written, by a reviewer who had no
+part in it and read only the requirements and the plan. Each case below was shown with a
+concrete failing case and fixed in the plan, and the logic BIST interface specification carries
+each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - LR-01
+     - 64 chains, 4 channels, 128 cells. A response passes the chain-output, lane and channel
+       registers, which also step in header and initialization cycles, so bits 126 and 127 of
+       every unload reach ``channel_out_o`` during the next load's header. A tester that masks
+       the header never observes the two cells next to scan-in, and at a chain length of 2 it
+       observes nothing.
+     - high
+     - The channel output stream is defined by the count of datapath edges across all phases,
+       the reference model predicts every edge, the last pattern is followed by a flush of two
+       edges, and in self-test the interval boundary follows the last response bit into the
+       MISR.
+     - ``ext_lengths`` (chain lengths 1, 2, 3 and 128, a fault next to scan-in, the flush), ``ct_ext_pattern``, ``st_len1``
+   * - LR-02
+     - With S = 3, scan enable rose in the last non-shift cycle and the first shift pulse came
+       one cycle later, so flops behind a slow scan-enable tree captured instead of shifting.
+     - medium
+     - Scan enable never changes at an edge with a pulse, and at least S periods separate every
+       change from the next pulse of any kind, at the start and end of a run too. The cycle
+       count is unchanged.
+     - the CUT model's settle check in every run, ``st_sweep_len1`` to ``st_sweep_len128`` (S of 1 and 7 at P of 1 to 4), ``ext_capture``
+   * - LR-03
+     - Intervals 0 and 1 run, then interval 1 alone. The first bit of every chain came from the
+       chain-input register, which still held the last ring state of the previous interval, so
+       the rerun's signature differed and a good part read as failing. Two key-on runs without
+       a reset between them disagreed the same way.
+     - medium
+     - At a seed edge the chain-input register takes the phase-shifter output of the seed and
+       the ring its next state, at one edge with no CUT pulse, so the first bit of every
+       interval comes from its own seed.
+     - ``st_intervals``
+   * - LR-04
+     - START at key-on with ``iso_ack_i`` stuck low. The run waited for ever, ABORT could not
+       withdraw the request, START was refused while busy, and done never rose. The same held
+       for ``cut_rst_ack_i``, also after ``rst_ni``.
+     - medium
+     - Every wait for an acknowledge has a programmable time-out that ends the run with the
+       time-out verdict, done and fail. The request stays up until the handshake completes in
+       the background, and START is refused with its own code meanwhile.
+     - ``ct_timeout_iso_run``, ``ct_timeout_rst_run``, ``ct_timeout_iso_reset``, ``ct_timeout_rst_reset``, ``ct_timeout_edge``
+   * - LR-05
+     - ``rst_ni`` asserted 3 ns after a rising edge of a 32 MHz ``scan_clk_i`` switched the
+       clock multiplexer to the closed ``clk_i`` branch and cut the pulse. Clearing external
+       mode over the TAP while the tester shifted did the same.
+     - medium
+     - Every change of the multiplexer's select, mode entry and exit included, waits until
+       ``scan_en_i`` is low and no burst runs, when the tester holds ``scan_clk_i`` low.
+       ``rst_ni`` alone acts at once, the specification says that a reset while
+       ``scan_clk_i`` is high may shorten that pulse and asks the tester to hold it low, and
+       the datapath and the CUT are reset before use.
+     - ``ext_exit``, ``ext_rst``, ``ct_rst_ext_shift``
+
+Smaller corrections from the same pass: the interval table holds the actual signature too, the
+external capture window is sized at the fastest ``scan_clk_i`` with up to three cycles for the
+synchronizer, the encoding has 536 usable channel bits, and the channel XOR depth is
+``log2(32/K)`` levels.
