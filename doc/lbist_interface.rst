@@ -445,10 +445,12 @@ Capture and the tester protocol
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every fall of ``scan_en_i`` while ``EXT.ACTIVE`` is set starts a capture window. The tester gives
-at least one datapath edge between two windows. The tester ends
-a load by lowering ``scan_en_i`` while ``scan_clk_i`` is low after its last rising edge, and keeps
-both low for the window. ``cut_scan_en_o`` falls with
-``scan_en_i``. The block synchronizes the fall into ``clk_i`` (two flops, up to three cycles),
+at least one datapath edge between two windows. The tester ends a load by lowering ``scan_en_i``
+while ``scan_clk_i`` is low after its last rising edge, and keeps both low for the window.
+``cut_scan_en_o`` falls with ``scan_en_i`` when ``scan_en_i`` has been high for at least four
+cycles of ``clk_i``. After a shorter raise the block's own level, which falls only once the raise
+has been synchronized, is still high, and ``cut_scan_en_o`` falls at an edge of ``clk_i`` at most
+three cycles after ``scan_en_i``. The settle counts from that fall. The block synchronizes the fall into ``clk_i`` (two flops, up to three cycles),
 switches the test clock to ``clk_i`` (one cycle), gives S cycles of settle, exactly P capture
 pulses of ``clk_i`` at consecutive edges, raises its own scan-enable level at the edge after the
 last pulse, which holds ``cut_scan_en_o`` high, gives S more cycles and switches back to

@@ -38,7 +38,9 @@ realtime ex_scan_en_fall = 0ns;
 realtime ex_cut_se_fall = 0ns;
 realtime ex_cut_se_rise = 0ns;
 
+realtime ex_scan_en_rise = 0ns;
 always @(negedge scan_en) ex_scan_en_fall = $realtime;
+always @(posedge scan_en) ex_scan_en_rise = $realtime;
 always @(negedge cut_scan_en) ex_cut_se_fall = $realtime;
 always @(posedge cut_scan_en) ex_cut_se_rise = $realtime;
 
@@ -390,6 +392,7 @@ function automatic void ex_check_burst(string where, bit any_scan_enable);
   longint first;
   longint last;
   realtime last_time;
+  bit short_raise;
   if (ct_pulse_edge.size() != st_pulses || ct_other_pulses != 0) begin
     tb_fail($sformatf("%s: window gave %0d pulses on clk_i and %0d off it, P is %0d", where,
                       ct_pulse_edge.size(), ct_other_pulses, st_pulses));
@@ -403,10 +406,20 @@ function automatic void ex_check_burst(string where, bit any_scan_enable);
   foreach (ct_pulse_shift[p])
     tb_check(!ct_pulse_shift[p], $sformatf("%s: pulse %0d of the burst shifts", where, p));
   last_time = ct_edge_time(last);
-  tb_check(ex_abs(ex_cut_se_fall - ex_scan_en_fall) < 1ps,
-           $sformatf("%s: cut_scan_en_o fell %0.3f ns after scan_en_i", where,
-                     (ex_cut_se_fall - ex_scan_en_fall) / 1ns));
-  tb_check(last_time - ex_scan_en_fall <= (st_settle + st_pulses + 4) * CLK_PERIOD,
+  short_raise = ex_scan_en_fall - ex_scan_en_rise < 4 * CLK_PERIOD;
+  // After a raise of fewer than four clk_i cycles the block's own level still holds
+  // cut_scan_en_o, which then falls at a clk_i edge up to three cycles later
+  if (short_raise)
+    tb_check(ex_cut_se_fall > ex_scan_en_fall - 1ps &&
+             ex_cut_se_fall - ex_scan_en_fall < 3 * CLK_PERIOD + 1ps,
+             $sformatf("%s: cut_scan_en_o fell %0.3f ns after a short scan_en_i", where,
+                       (ex_cut_se_fall - ex_scan_en_fall) / 1ns));
+  else
+    tb_check(ex_abs(ex_cut_se_fall - ex_scan_en_fall) < 1ps,
+             $sformatf("%s: cut_scan_en_o fell %0.3f ns after scan_en_i", where,
+                       (ex_cut_se_fall - ex_scan_en_fall) / 1ns));
+  tb_check(last_time - ex_scan_en_fall <=
+           (st_settle + st_pulses + 4 + (short_raise ? 3 : 0)) * CLK_PERIOD,
            $sformatf("%s: last pulse %0.3f ns after the fall of scan_en_i, S %0d P %0d", where,
                      (last_time - ex_scan_en_fall) / 1ns, st_settle, st_pulses));
   tb_check(ex_abs(ex_cut_se_rise - (last_time + CLK_PERIOD)) < 2ps,
