@@ -14,11 +14,18 @@ module tb_lbist #(
 
   // Clocks and resets
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   logic tck = 1'b0;
-  logic trst_n = 1'b0;
+  logic trst_n;
   bit tck_running = 1'b0;
   realtime tck_period = TCK_PERIOD;
+
+  // Both resets fall from X at time zero, so the asynchronous resets see an edge. A declaration
+  // with an initial value gives none, and a random start state then survives the reset.
+  initial begin
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+  end
 
   initial forever begin
     #(CLK_LOW) clk = 1'b1;
