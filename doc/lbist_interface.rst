@@ -388,7 +388,9 @@ until ``scan_en_i`` is low and no capture window is running: a request made whil
 shifts takes effect in the next capture window, after that window's burst. The block then
 switches the test clock back to ``clk_i``, lowers ``cut_scan_en_o`` if it is high and waits S
 cycles, restarts the functional clock, runs the CUT reset handshake and lowers ``iso_req_o``,
-and clears ``EXT.ACTIVE``. An isolation time-out at entry clears ``EXT.ENABLE`` and leaves the
+and clears ``EXT.ACTIVE``. The datapath registers, ``chain_si_o`` among them, keep their last
+values after the exit until the next clear edge of a run or an entry. An isolation time-out at
+entry clears ``EXT.ENABLE`` and leaves the
 block in functional mode with the time-out verdict.
 
 Load phases
@@ -465,7 +467,10 @@ edge of ``scan_clk_i`` inside the window breaks the protocol. The burst still co
 exactly P pulses, no shortened pulse reaches ``cut_clk_o``, the switch back waits for the end of
 the window, and the sticky flag ``EXT.PROTO_ERR`` is set. The pattern's responses are void, and
 the tester clears the flag over the TAP before it goes on. An edge of ``scan_clk_i`` inside the
-window never reaches the datapath or the CUT.
+window never reaches the datapath or the CUT. The check is sure to see an event from the third
+edge of ``clk_i`` after the fall of ``scan_en_i`` to the switch back. One in the first two cycles
+cannot be told from the tester's last legal edge and may go unflagged. ``PROTO_ERR`` stays set
+through an exit and a new entry, until the TAP clears it or ``rst_ni`` comes.
 
 Handshakes and time-outs
 ------------------------
