@@ -262,6 +262,30 @@ block's compactor and MISR).
 Reference model
 ---------------
 
+The C reference model (``dv/model/ol_lbist_model.c``) is written from the interface
+specification alone, and the testbench calls it through DPI. It builds the CUT by the rule
+above with its own three-valued logic, and it models the datapath at the level of datapath
+edges: the ring generator, the phase shifter behind the chain-input register, the seed edge,
+the chain-output and lane registers, the MISR, and in external mode the header, initialization
+and shift phases, the mask codes and the channel register. The constants come from
+``dv/model/ol_lbist_model_table.h``, which ``dv/model/ol_lbist_model_table.py`` generates from the
+constant table and which fails if the package and the specification's table disagree.
+
+In self-test mode it gives the signature of one interval from its seed and pattern count, which
+is all a signature depends on, and from those the verdict and first failing interval of a run.
+In external mode it steps one datapath edge at a time with the tester's channel bits and gives
+the channel outputs with a don't-care bit for each, so the stream is predicted across headers,
+captures and the flush. Its cube encoder solves the decompressor's equations over GF(2) by
+Gaussian elimination on bit-packed rows, and fills the free variables from a seed.
+
+``make lbist-model-selftest`` checks the model against results worked by hand and against a
+scalar edge-by-edge simulation written in the test itself, at eight sizes with and without
+faults. ``make lbist-encode`` measures the encoding target: 10,000 random cubes at 2% care bits
+(164 care bits) at 64 chains, 4 channels and 128 cells, from xorshift32 seeded with 1, of which
+at least 99% must be encodable. It also prints the share at 1% and 3% and at 32 chains with one
+channel and 128 chains with eight, and replays every encodable cube through the model's external
+datapath, where each care bit must come out exactly.
+
 The tests configure the model with the run's N, K, L, P, S, D, static mask and CUT seed
 (``lbm_configure``), place the same faults in it as in the CUT model, load the interval table
 and run the intervals from ``FIRST`` to ``LAST`` (``lbm_run``). The model gives each interval's
