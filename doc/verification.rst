@@ -1893,9 +1893,14 @@ instance ``i + 1``, and ``strap_i`` is the instance number. A TDO that is not en
 to keep the build and the runs short, so memory 0 (4,096 words of 32 bits) carries the long runs
 and memory 1 (256 words of 8 bits) the short ones.
 
-The chain host loads all four instruction registers in one 16-bit scan. An access puts ACCESS
-in the instance it addresses and BYPASS in the others, so its data scan is 46 + 3 = 49 bits long.
-Bit 0 of a scan reaches instance 3 first, because it sits next to TDO.
+On the chip the logic BIST (``ol_lbist``) shares the chain, so the testbench puts one instance
+of it, at 64 chains and 4 channels, after the four memory BIST instances, next to TDO, with its
+strap drawn from the seed. It sits in ``dv/tb/ol_tb_lbist_node.sv`` with the CUT and SoC models
+of the logic BIST testbench, an APB master of its own and the logic BIST reference model.
+
+The chain host loads all five instruction registers in one 20-bit scan. An access puts ACCESS
+in the TAP it addresses and BYPASS in the others, so its data scan is 46 + 4 = 50 bits long.
+Bit 0 of a scan reaches the logic BIST first, because it sits next to TDO.
 
 The reference model keeps one state per instance, and ``olm_select`` switches between them. An
 instance selects its own state at the start of each stretch of model calls. Two such stretches
@@ -2583,15 +2588,16 @@ fixed.
      - passing
    * - ``chain_idcode``
      - ``tb_chain``
-     - After power-up, the four IDCODEs in one 128-bit scan, each with its own strap, followed by
-       the bits shifted in. A 16-bit instruction chain that captures ``0101`` in every TAP and a
-       4-bit BYPASS chain. The same after ``trst_ni`` of all four, and after ``trst_ni`` of each
-       alone, which selects IDCODE there and leaves the other three in BYPASS.
+     - After power-up, the five IDCODEs in one scan, each with its own strap (the logic BIST's
+       with part ``0xB16``), followed by the bits shifted in. A 20-bit instruction chain that
+       captures ``0101`` in every TAP and a 5-bit BYPASS chain. The same after ``trst_ni`` of
+       all five, and after ``trst_ni`` of each alone, which selects IDCODE there and leaves the
+       others in BYPASS.
      - passing
    * - ``chain_access``
      - ``tb_chain``
-     - Forty random writes and reads through the chain, each to one instance with the other
-       three in BYPASS: data through the TAP and APB alike, polls that repeat the result,
+     - Forty random writes and reads through the chain, each to one instance with the others
+       in BYPASS, the logic BIST included: data through the TAP and APB alike, polls that repeat the result,
        refused accesses with the error flag, and no change in the other instances. Then a
        logged run on every instance, whose fail FIFOs are popped in random order through the
        chain. Each pop takes exactly one entry, checked against the model's log.
@@ -2611,7 +2617,17 @@ fixed.
        flag, the write is lost, the configuration reads its reset values and the next access
        works. Then ``trst_ni`` of one instance during six ``FIFO_POP`` reads, either before or
        after the Update-DR. The pop is lost before the Update-DR, and after it exactly one
-       entry goes. The other instances keep their registers and their run throughout.
+       entry goes. The other instances keep their registers and their run throughout. Then
+       ``rst_ni`` of the logic BIST during a TAP write of ``CFG``, with the same checks.
+     - passing
+   * - ``chain_lbist_concurrent``
+     - ``tb_chain``
+     - An offline March C- of memory 0 with ``sa0.faults`` on one memory BIST instance, started
+       by a TAP write of ``CMD``, and while it runs a logic BIST self-test run of 120 to 240
+       patterns with random L, P, S and D and up to two stuck-at faults, configured, started
+       and polled through the chain. The two runs must overlap. The logic BIST's verdict, first
+       failing interval, every ``ACTUAL`` and its interrupts read back through the chain against
+       the logic BIST model, and the offline run against the memory BIST model.
      - passing
    * - ``tap_state_walk``
      - 1, 16

@@ -9,7 +9,7 @@ and does not fail the suite. `expect-error` marks a run that must end in an
 error whose line contains TEXT, such as an assertion that the test provokes on
 purpose. Text after # is a comment. Another testbench is a unit testbench
 (NAME.f in the units folder) or one given with --bench, such as the chain of
-four instances. Its top module carries the name of its file list.
+four instances and a logic BIST. Its top module carries the name of its file list.
 
 The build and run commands come from the Makefile as templates in which
 {rtl}, {config}, {chains}, {channels}, {list}, {test}, {seed} and {work} are
