@@ -13,7 +13,7 @@ SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top tb -F {rtl} -F $(TB_F) $(MODEL_C)
 SIM_BUILD = $(SIM) --lint-only
 SIM_RUN = $(SIM) --seed {seed} -initreg random:{seed} +test={test} +seed={seed}
 
-# unit testbenches and the chain of four instances, each with its own file list and a top
+# unit testbenches and the chain of four instances with a logic BIST, each with its own file list and a top
 # module of the same name
 UNIT_SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top {config} -F {rtl} -F {list} $(MODEL_C)
 UNIT_BUILD = $(UNIT_SIM) --lint-only
