@@ -199,3 +199,153 @@ from a register (its collar's ``u_window.base_q[0]``) to its macro, and +4.16 ns
 data to ``func_rdata_o[68]``. The two path names come from the flow's final report. The figures
 for memory 1 were read in a separate timing run of the same routed layout, which loaded it as
 the flow does, and ``make pnr`` does not print them.
+
+Logic BIST layout
+-----------------
+
+The second layout is ``ol_lbist`` on its own, at its defaults of 64 chains and 4 channels. It
+has no macro, because the interval table is built from flops. Synthesis reads
+``syn/ol_lbist_synth.f``, which maps the clock gate and multiplexer wrappers onto
+``sg13g2_lgcp_1`` and ``sg13g2_mux2_1``, and the same SDC as ``make lbist-synth``
+(``syn/ol_lbist.sdc``). The platform marks ``sg13g2_lgcp_1`` as don't-use, so the flow never
+adds or resizes a clock gate, but it places and keeps the three that the netlist holds.
+
+The settings are in ``syn/pnr_lbist/config.mk``. The die is 800 um by 800 um with the core 20 um
+inside it, which leaves room for the platform's power ring. The power grid is the platform's own,
+since there is no macro to connect. Placement density is 0.60, hold is repaired with a margin of
+0.2 ns, and only fill cells are used, as for ``ol_mbist_macro``. The standard cells fill about half
+of the core. A die of 720 um by 720 um also routed cleanly, but its setup slack at the slow
+corner was 0.43 ns against 0.81 ns (both with the hold exception described under Results), so we
+kept the larger one.
+
+``make lbist-pnr`` runs the same five steps as ``make pnr`` does for ``ol_mbist_macro``, and
+``make pnr`` runs it after them. Its outputs go to ``build/lbist-pnr``.
+
+1. Synthesis of ``ol_lbist`` at the slow corner.
+2. Placement and routing from that netlist under OpenROAD-flow-scripts, with
+   ``syn/pnr/signoff.tcl`` writing the figures after the final report.
+3. ``syn/pnr_lbist/check.py``, the pass check. It differs from ``syn/pnr/check.py`` in its five
+   clocks, the crossings it requires and the port gap it accepts.
+4. An equivalence check of the routed netlist against the RTL of ``syn/ol_lbist_synth.f``, with
+   ``clk_i``, ``scan_clk_i`` and ``tck_i`` as clocks.
+5. The synthesized netlist in the logic BIST testbench (``st_smoke`` at 64x4, seed 1, behind the
+   shell ``syn/ol_lbist_gate.sv``), and the reset check ``syn/ol_lbist_reset_tb.sv``.
+
+The layout is built from the RTL's defaults, so the netlist test runs the layout's own netlist
+and ``LBIST_GATE_CONFIG`` in the Makefile must name those defaults. The reset check starts the
+netlist from unknown register values and holds ``rst_ni`` and ``trst_ni`` low for 16 cycles of
+``clk_i`` with all three clocks running. The acknowledges follow the requests one cycle later.
+Every output but ``tdo_o`` must be known in both phases of ``clk_i`` for 400 cycles from the last
+cycle of reset, and the reset sequence must end with ``iso_req_o`` and ``cut_rst_req_o`` low.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Criterion
+   * - Clocks
+     - ``clk_i`` at 64 MHz (15.625 ns), ``scan_clk_i`` at 32 MHz (31.25 ns), ``tck_i`` at 16 MHz
+       (62.5 ns), and the test clocks ``test_clk_fast`` and ``test_clk_scan`` at the periods of
+       their sources
+   * - Setup and hold
+     - no negative slack at the slow and fast corners
+   * - Crossings
+     - ``tck_i`` to ``clk_i`` and back, ``clk_i`` to ``test_clk_scan``, ``scan_clk_i`` to
+       ``test_clk_fast`` and ``test_clk_fast`` to ``clk_i`` are timed at both corners, with no
+       negative slack
+   * - Port constraints
+     - a minimum and a maximum delay on every port but ``cut_clk_o``, and no other unconstrained
+       endpoint
+   * - Routing
+     - every signal net routed, no violation left by the router's DRC
+   * - Equivalence
+     - routed netlist proven equal to the RTL
+   * - Netlist simulation
+     - the test passes, and no output is unknown after reset
+
+``cut_clk_o`` carries the test clock to the CUT and has no output delay. The CUT's data ports
+(``chain_si_o``, ``chain_so_i`` and ``cut_scan_en_o``) are timed against both test clocks
+instead. The check accepts exactly this gap and fails on any other.
+
+Results
+~~~~~~~
+
+The figures below were printed by ``make lbist-pnr`` on the RTL and SDC of commit ``0021421``,
+and again by ``make pnr``. With ``JOBS=4`` on eight shared cores, the flow took 7 minutes at a
+load average of 40 to 70 and 44 s at a load average of about 15. Synthesis, the equivalence check
+and the netlist tests add about a minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack
+     - +0.09 ns
+     - +0.94 ns
+   * - Worst hold slack
+     - -0.13 ns
+     - -0.06 ns
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Standard cells, fill excluded
+     - 18,721
+   * - Standard cell area
+     - 293,398 um²
+   * - Die
+     - 800 um by 800 um
+   * - Router DRC violations, unrouted nets
+     - 0, 0
+   * - Equivalence of the routed netlist
+     - proved equal
+   * - Netlist test and reset check
+     - both passed
+
+The layout check fails on one path, from ``scan_en_i`` straight through to ``cut_scan_en_o``,
+and every other path meets both corners. For setup this path is timed against
+``test_clk_scan``. It is launched at the fall of ``scan_clk_i`` with 4.69 ns of input delay and
+must reach the port 9.375 ns before the next rise, which leaves it about 2 ns. For hold it is
+timed against ``test_clk_fast``, whose rise the analysis puts at the same instant as that fall, so
+the path must be longer than the ``clk_i`` insertion delay up to the multiplexer (1.89 ns slow,
+0.82 ns fast). The hold repair adds delay cells until it runs out of setup slack and stops short
+by 0.13 ns. A hold margin of 0 instead of 0.2 ns does not close it (-0.18 ns).
+
+The hold check has no meaning. The tester holds ``scan_en_i`` low for every capture window, the
+only time ``test_clk_fast`` reaches the gates and the CUT in external mode, which is the SDC's own
+reason for its maximum delay on this pair. The SDC therefore needs a matching hold exception,
+for example ``set_false_path -hold -from [get_ports scan_en_i] -to [get_clocks test_clk_fast]``.
+With that one line added, the same netlist and settings passed the layout check with the figures
+below. The tightest setup path then runs from ``paddr_i[11]`` through the register read to
+``prdata_o[17]`` at the slow corner, and the tightest hold path at the fast corner is from
+``penable_i`` to ``pslverr_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, with the hold exception
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack
+     - +0.81 ns
+     - +1.30 ns
+   * - Worst hold slack
+     - +0.45 ns
+     - +0.19 ns
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+The PDK's DRC and LVS decks were not run on either layout. The router's own DRC is clean, but it
+does not cover every rule of the PDK, such as density. The netlist runs in the simulator with zero
+delay, and ``st_smoke`` exercises self-test mode only, so the multiplexer's ``scan_clk_i`` branch
+and the tester pins are not simulated at gate level. The equivalence check runs with
+``control_rule: off``, so glitches on clocks and resets are not looked for there. Timing covers
+the slow and fast corners alone, and no IR drop was analysed.
