@@ -273,8 +273,8 @@ instead. The check accepts exactly this gap and fails on any other.
 Results
 ~~~~~~~
 
-The figures below were printed by ``make lbist-pnr`` on the RTL and SDC of commit ``0021421``,
-and again by ``make pnr``. With ``JOBS=4`` on eight shared cores, the flow took 7 minutes at a
+The figures below were printed by ``make lbist-pnr`` on the RTL and SDC of commit ``d5bf3d4``,
+and the same by ``make pnr`` on those of ``0021421``. With ``JOBS=4`` on eight shared cores, the flow took 7 minutes at a
 load average of 40 to 70 and 44 s at a load average of about 15. Synthesis, the equivalence check
 and the netlist tests add about a minute.
 
@@ -323,7 +323,7 @@ only time ``test_clk_fast`` reaches the gates and the CUT in external mode, whic
 reason for its maximum delay on this pair. The SDC therefore needs a matching hold exception,
 for example ``set_false_path -hold -from [get_ports scan_en_i] -to [get_clocks test_clk_fast]``.
 With that one line added, the same netlist and settings passed the layout check with the figures
-below. The tightest setup path then runs from ``paddr_i[11]`` through the register read to
+below, and the routed netlist was again proved equal to the RTL. The tightest setup path then runs from ``paddr_i[11]`` through the register read to
 ``prdata_o[17]`` at the slow corner, and the tightest hold path at the fast corner is from
 ``penable_i`` to ``pslverr_o``.
 
