@@ -63,6 +63,9 @@ set_max_delay 15.625 -ignore_clock_latency -from $datapath_setup_cells \
 # external mode. Outside external mode the tester pins are ignored.
 set_max_delay 15.625 -ignore_clock_latency -from [get_ports scan_en_i] \
   -to [get_clocks test_clk_fast]
+# For the same reason no capture on test_clk_fast can see scan_en_i change, so the hold check
+# of this pair, which sets the fall of scan_clk_i against the rise of clk_i, holds nothing.
+set_false_path -hold -from [get_ports scan_en_i] -to [get_clocks test_clk_fast]
 
 # The MISR steps only in self-test mode, where the lane register runs on test_clk_fast, a gated
 # clk_i. In external mode the lane register runs on test_clk_scan and the MISR holds, so that
