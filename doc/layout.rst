@@ -273,10 +273,10 @@ instead. The check accepts exactly this gap and fails on any other.
 Results
 ~~~~~~~
 
-The figures below were printed by ``make lbist-pnr`` on the RTL and SDC of commit ``d5bf3d4``,
-and the same by ``make pnr`` on those of ``0021421``. With ``JOBS=4`` on eight shared cores, the flow took 7 minutes at a
-load average of 40 to 70 and 44 s at a load average of about 15. Synthesis, the equivalence check
-and the netlist tests add about a minute.
+The figures below were printed by ``make lbist-pnr`` on the RTL of commit ``d5bf3d4`` and the
+SDC of commit ``38a4eff``. With ``JOBS=4`` on eight shared cores the flow took 7 minutes at a load
+average of 40 to 70 and 44 s at a load average of about 15. Synthesis, the equivalence check and
+the netlist tests add about a minute.
 
 .. list-table::
    :header-rows: 1
@@ -285,11 +285,11 @@ and the netlist tests add about a minute.
      - Slow corner
      - Fast corner
    * - Worst setup slack
-     - +0.09 ns
-     - +0.94 ns
+     - +0.81 ns
+     - +1.30 ns
    * - Worst hold slack
-     - -0.13 ns
-     - -0.06 ns
+     - +0.45 ns
+     - +0.19 ns
 
 .. list-table::
    :header-rows: 1
@@ -297,9 +297,9 @@ and the netlist tests add about a minute.
    * - Figure
      - Value
    * - Standard cells, fill excluded
-     - 18,721
+     - 18,749
    * - Standard cell area
-     - 293,398 um²
+     - 294,219 um2 in a core of 574,439 um2
    * - Die
      - 800 um by 800 um
    * - Router DRC violations, unrouted nets
@@ -309,36 +309,18 @@ and the netlist tests add about a minute.
    * - Netlist test and reset check
      - both passed
 
-The layout check fails on one path, from ``scan_en_i`` straight through to ``cut_scan_en_o``,
-and every other path meets both corners. For setup this path is timed against
-``test_clk_scan``. It is launched at the fall of ``scan_clk_i`` with 4.69 ns of input delay and
-must reach the port 9.375 ns before the next rise, which leaves it about 2 ns. For hold it is
-timed against ``test_clk_fast``, whose rise the analysis puts at the same instant as that fall, so
-the path must be longer than the ``clk_i`` insertion delay up to the multiplexer (1.89 ns slow,
-0.82 ns fast). The hold repair adds delay cells until it runs out of setup slack and stops short
-by 0.13 ns. A hold margin of 0 instead of 0.2 ns does not close it (-0.18 ns).
+The tightest setup path runs from ``paddr_i[11]`` through the register read to ``prdata_o`` at the
+slow corner, and the tightest hold path at the fast corner is from ``penable_i`` to
+``pslverr_o``. Every crossing that the SDC bounds is timed at both corners with positive slack.
 
-The hold check has no meaning. The tester holds ``scan_en_i`` low for every capture window, the
-only time ``test_clk_fast`` reaches the gates and the CUT in external mode, which is the SDC's own
-reason for its maximum delay on this pair. The SDC therefore needs a matching hold exception,
-for example ``set_false_path -hold -from [get_ports scan_en_i] -to [get_clocks test_clk_fast]``.
-With that one line added, the same netlist and settings passed the layout check with the figures
-below, and the routed netlist was again proved equal to the RTL. The tightest setup path then runs from ``paddr_i[11]`` through the register read to
-``prdata_o[17]`` at the slow corner, and the tightest hold path at the fast corner is from
-``penable_i`` to ``pslverr_o``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure, with the hold exception
-     - Slow corner
-     - Fast corner
-   * - Worst setup slack
-     - +0.81 ns
-     - +1.30 ns
-   * - Worst hold slack
-     - +0.45 ns
-     - +0.19 ns
+The first run failed on one hold path, from ``scan_en_i`` straight through to ``cut_scan_en_o``,
+timed against ``test_clk_fast``, whose rise the analysis put at the same instant as the fall of
+``scan_clk_i`` that launches ``scan_en_i``. The hold repair added delay cells until the setup
+check of the same path against ``test_clk_scan`` ran out, and stopped 0.13 ns short at the slow
+corner (0.06 ns at the fast one). That hold check has no meaning, since the tester holds
+``scan_en_i`` low through every capture window, the only time ``test_clk_fast`` reaches the gates
+and the CUT in external mode. The SDC therefore has a hold exception for that pair, beside the
+maximum delay it already had for the same reason.
 
 What was not run
 ~~~~~~~~~~~~~~~~
