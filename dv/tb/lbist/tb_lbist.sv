@@ -198,6 +198,7 @@ module tb_lbist #(
   `include "ol_lbist_selftest_tests.svh"
   `include "ol_lbist_control_tests.svh"
   `include "ol_lbist_ext_tests.svh"
+  `include "ol_lbist_cov_tests.svh"
 
   // Watchdog
   initial forever begin
@@ -226,6 +227,7 @@ module tb_lbist #(
     run_selftest_test(test_name, found);
     if (!found) run_control_test(test_name, found);
     if (!found) run_ext_test(test_name, found);
+    if (!found) run_cov_test(test_name, found);
     if (!found) tb_fail($sformatf("unknown test %s", test_name));
 
     if (cut.errors != 0) tb_fail($sformatf("%0d CUT pin errors", cut.errors));
