@@ -1,12 +1,20 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of rtl/ from Verilator runs of the test list.
+"""Line, branch and cover-point coverage of rtl/ from Verilator runs of the test lists.
 
-Each configuration of the list (a NUM_MEMS of the top-level testbench or a unit
-testbench) is built once and every test runs on that build with +test= and
-+seed=. The runs' coverage files are merged by verilator_coverage, and the
-merged file is read for the figures. Each line named in the exclusion file leaves
-the counts, and an exclusion that names no line or more than one fails the run. A
-figure under the target must be named in the known-issues list.
+A suite is a test list with its RTL list, its top-level testbench, that
+testbench's parameters and its C files. The first suite's options come before
+any --suite, and each --suite LIST starts another with options of its own:
+
+    run.py [options] LIST --rtl R --tb T ... --suite LIST2 --rtl R2 --tb T2 ...
+
+A configuration of a list is either the values of the top-level testbench's
+parameters joined by x (16 for NUM_MEMS, 64x4 for CHAINS,CHANNELS) or the name
+of another testbench of the suite. Each is built once and every test runs on
+that build with +test= and +seed=. The runs' coverage files of every suite are
+merged by verilator_coverage, and the merged file is read for the figures. Each
+line named in the exclusion file leaves the counts, and an exclusion that names
+no line or more than one fails the run. A figure under the target must be named
+in the known-issues list.
 """
 
 import argparse
@@ -26,7 +34,7 @@ PASS_LINE = re.compile(r"^TEST PASSED")
 FAIL_LINE = re.compile(r"^(TEST FAILED|%?Error|ERROR)")
 
 
-def parse_list(path):
+def parse_list(path, suite):
     runs, errors = [], []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
@@ -37,7 +45,7 @@ def parse_list(path):
                 errors.append(f"{path}:{number}: expected NAME CONFIG SEED [known REASON]")
                 continue
             runs.append({"test": words[0], "config": words[1], "seed": words[2],
-                         "known": len(words) > 3})
+                         "known": len(words) > 3, "suite": suite})
     return runs, errors
 
 
@@ -125,19 +133,29 @@ def execute(command, log_path, cwd, timeout):
     return None, time.monotonic() - start
 
 
-def build(config, args, build_jobs):
+def top_values(config, suite):
+    """The parameter values of a top-level configuration, or None for another testbench."""
+    values = config.split("x")
+    if len(values) == len(suite.params) and all(value.isdigit() for value in values):
+        return values
+    return None
+
+
+def build(config, suite, args, build_jobs):
     work = os.path.join(args.out, f"c{config}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    benches = {os.path.splitext(os.path.basename(path))[0]: path for path in args.bench}
-    if config.isdigit():
-        top, sources, params = "tb", ["-F", args.tb], [f"-GNUM_MEMS={config}"]
+    benches = {os.path.splitext(os.path.basename(path))[0]: path for path in suite.bench}
+    values = top_values(config, suite)
+    if values is not None:
+        top, sources = suite.top, ["-F", suite.tb]
+        params = [f"-G{name}={value}" for name, value in zip(suite.params, values)]
     else:
-        path = benches.get(config, os.path.join(args.units, config + ".f"))
+        path = benches.get(config, os.path.join(suite.units, config + ".f"))
         top, sources, params = config, ["-F", path], []
     command = [args.verilator] + shlex.split(args.flags) + [
         "--top-module", top, "--Mdir", work, "-o", "sim", "-j", str(build_jobs),
-        args.config_file, "-F", args.rtl] + sources + [args.model] + params
+        args.config_file, "-F", suite.rtl] + sources + suite.model + params
     problem, seconds = execute(command, os.path.join(args.out, f"build.c{config}.log"), None,
                                args.build_timeout)
     return config, problem, seconds
@@ -149,11 +167,12 @@ def simulate(run, args):
     os.makedirs(work)
     log_path = os.path.join(work, "run.log")
     # The seed also fills every register and memory of a unit testbench at time zero. The
-    # top-level testbench and the chain start from zeros, because their rst_ni is low from time
+    # top-level testbenches and the chain start from zeros, because their rst_ni is low from time
     # zero without a falling edge, so a random reset synchronizer could leave reset at the first
     # clock edge and fire the assertions on random state.
-    benches = {os.path.splitext(os.path.basename(path))[0] for path in args.bench}
-    start = "0" if run["config"].isdigit() or run["config"] in benches else "2"
+    suite = run["suite"]
+    benches = {os.path.splitext(os.path.basename(path))[0] for path in suite.bench}
+    start = "0" if top_values(run["config"], suite) is not None or run["config"] in benches else "2"
     command = [os.path.abspath(os.path.join(args.out, f"c{run['config']}", "sim")),
                f"+test={run['test']}", f"+seed={run['seed']}", f"+verilator+rand+reset+{start}",
                f"+verilator+seed+{run['seed']}", f"+scratch={os.path.abspath(work)}",
@@ -201,15 +220,33 @@ def line_numbers(spec):
     return numbers
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+def add_suite_options(parser):
     parser.add_argument("list")
     parser.add_argument("--rtl", required=True, help="RTL file list")
     parser.add_argument("--tb", required=True, help="file list of the top-level testbench")
+    parser.add_argument("--top", default="tb", help="top module of the top-level testbench")
+    parser.add_argument("--params", default="NUM_MEMS",
+                        help="the top-level testbench's parameters, comma-separated, in the "
+                        "order of the values of a configuration")
     parser.add_argument("--units", required=True, help="folder of the unit testbenches' lists")
     parser.add_argument("--bench", action="append", default=[],
                         help="file list of a further testbench, named like its top module")
-    parser.add_argument("--model", required=True, help="C reference model")
+    parser.add_argument("--model", action="append", required=True,
+                        help="C file of the reference model or the testbench")
+
+
+def parse_arguments(argv):
+    # Each --suite starts the options of another suite.
+    groups = [[]]
+    for word in argv:
+        if word == "--suite":
+            groups.append([])
+        else:
+            groups[-1].append(word)
+    parser = argparse.ArgumentParser(
+        description=__doc__.splitlines()[0],
+        epilog="--suite LIST [suite options] adds a suite, with the options of the first")
+    add_suite_options(parser)
     parser.add_argument("--config-file", required=True, help="Verilator configuration file")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known-issues", required=True)
@@ -220,31 +257,51 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=600, help="seconds per run")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
-    args = parser.parse_args()
+    args = parser.parse_args(groups[0])
+    suite_parser = argparse.ArgumentParser(prog=f"{parser.prog} ... --suite")
+    add_suite_options(suite_parser)
+    suites = [args] + [suite_parser.parse_args(group) for group in groups[1:]]
+    for suite in suites:
+        suite.params = suite.params.split(",")
+    return args, suites
+
+
+def main():
+    args, suites = parse_arguments(sys.argv[1:])
 
     for tool in (args.verilator, "verilator_coverage"):
         if shutil.which(tool) is None:
             print(f"coverage: {tool} is not on PATH")
             return 1
-    runs, errors = parse_list(args.list)
+    runs, errors, owner = [], [], {}
+    for suite in suites:
+        more_runs, more = parse_list(suite.list, suite)
+        runs += more_runs
+        errors += more
+        for config in {run["config"] for run in more_runs}:
+            if owner.setdefault(config, suite.list) != suite.list:
+                errors.append(f"{suite.list}: configuration {config} is built for "
+                              f"{owner[config]} already")
     entries, more = parse_exclusions(args.exclusions)
     errors += more
     exclusions, more = resolve_exclusions(entries)
     errors += more
     if errors or not runs:
-        print("\n".join(errors) or f"coverage: no runs in {args.list}")
+        print("\n".join(errors) or "coverage: no runs in " +
+              " ".join(suite.list for suite in suites))
         return 1
     os.makedirs(args.out, exist_ok=True)
-    rtl_root = os.path.dirname(os.path.abspath(args.rtl))
+    rtl_roots = {os.path.dirname(os.path.abspath(suite.rtl)) for suite in suites}
     started = time.monotonic()
 
     # builds
-    configs = sorted({run["config"] for run in runs})
+    configs = sorted({run["config"]: run["suite"] for run in runs}.items())
     # Each build may use every core, because their compile phases rarely meet.
     build_jobs = args.jobs
     broken = set()
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for config, problem, seconds in pool.map(lambda c: build(c, args, build_jobs), configs):
+        for config, problem, seconds in pool.map(lambda pair: build(*pair, args, build_jobs),
+                                                 configs):
             print(f"build {config}: {problem or 'done'} ({seconds:.0f} s)", flush=True)
             if problem:
                 broken.add(config)
@@ -294,7 +351,7 @@ def main():
     sizes = {}
     for fields, count in points:
         path = os.path.abspath(fields.get("f", ""))
-        if os.path.dirname(path) != rtl_root:
+        if os.path.dirname(path) not in rtl_roots:
             if fields.get("t") == "user":
                 covers[(os.path.relpath(path), fields.get("o", "?"))] += count
             continue
