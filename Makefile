@@ -35,6 +35,10 @@ LBIST_MUTANT_UNITS = dv/mutants/lbist_units_enabled
 LBIST_UNITS = ^(ol_lbist|ol_clk_)
 MBIST_UNITS = ^(?!ol_lbist|ol_clk_)
 COVERAGE_LIST = dv/coverage/coverage.list
+COVERAGE_LBIST_LIST = dv/coverage/lbist_coverage.list
+# The clock controller's unit testbench holds rst_ni low from time zero, as the top-level
+# testbenches do, so it goes in as a further testbench, which starts from zeros.
+COVERAGE_LBIST_BENCH = $(UNIT_DIR)/ol_lbist_occ_tb.f
 COVERAGE_CONFIG = dv/coverage/ol_coverage.vlt
 COVERAGE_EXCLUSIONS = dv/coverage/exclusions.tsv
 COVERAGE_TARGET = 90
@@ -259,7 +263,10 @@ coverage:
 	  --config-file $(COVERAGE_CONFIG) --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --known-issues doc/known_issues.rst --target $(COVERAGE_TARGET) --jobs $(JOBS) \
 	  --timeout $(COVERAGE_TIMEOUT) --verilator $(VERILATOR) --flags "$(COVERAGE_FLAGS)" \
-	  --out $(BUILD)/coverage $(COVERAGE_LIST)
+	  --out $(BUILD)/coverage $(COVERAGE_LIST) \
+	  --suite $(COVERAGE_LBIST_LIST) --rtl $(LBIST_RTL_F) --tb $(LBIST_TB_F) --top tb_lbist \
+	  --params CHAINS,CHANNELS --units $(UNIT_DIR) --bench $(COVERAGE_LBIST_BENCH) \
+	  --model $(LBIST_MODEL_C) $(addprefix --model ,$(LBIST_TB_C))
 
 # mutants
 mutants:
