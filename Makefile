@@ -364,7 +364,8 @@ pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
 	$(run-pnr-synthesis)
 	$(run-layout)
-	$(PYTHON) syn/pnr/check.py $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_OUT)/check.txt
+	$(PYTHON) syn/pnr/check.py syn/pnr/check_settings.json $(PNR_REPORTS) $(PNR_LOGS) \
+	  | tee $(PNR_OUT)/check.txt
 	$(run-equivalence)
 	$(run-gate-test)
 	@$(MAKE) --no-print-directory lbist-pnr
@@ -389,7 +390,8 @@ lbist-pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
 	$(run-lbist-pnr-synthesis)
 	$(run-lbist-layout)
-	$(PYTHON) syn/pnr_lbist/check.py $(LBIST_PNR_REPORTS) $(LBIST_PNR_LOGS) | tee $(LBIST_PNR_OUT)/check.txt
+	$(PYTHON) syn/pnr/check.py syn/pnr_lbist/check_settings.json $(LBIST_PNR_REPORTS) $(LBIST_PNR_LOGS) \
+	  | tee $(LBIST_PNR_OUT)/check.txt
 	$(run-lbist-equivalence)
 	$(run-lbist-gate-test)
 

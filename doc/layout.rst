@@ -71,7 +71,11 @@ Flow
    synthesized netlist, with ``syn/pnr/config.mk`` and the same SDC as ``make synth``
    (``syn/ol_mbist.sdc``).
 3. ``syn/pnr/check.py``, which reads the flow's reports and fails on any unmet criterion below or
-   on any report or line it cannot read. The figures per corner come from
+   on any report or line it cannot read. What differs between layouts is kept in a settings file
+   beside each layout's config (here ``syn/pnr/check_settings.json``), which gives the clock
+   periods, the crossings that must be timed, the port gaps that are accepted with the reason for
+   each, and the figures printed from the final report. A clock that the settings do not list
+   fails the check. The figures per corner come from
    ``syn/pnr/signoff.tcl``, which the flow runs after its final report and which writes
    ``6_signoff.rpt``, and the paths between the two clocks in full to ``6_crossing.rpt``.
 4. An equivalence check of the routed netlist against the RTL of ``ol_mbist_macro``, with the
@@ -224,8 +228,8 @@ kept the larger one.
 1. Synthesis of ``ol_lbist`` at the slow corner.
 2. Placement and routing from that netlist under OpenROAD-flow-scripts, with
    ``syn/pnr/signoff.tcl`` writing the figures after the final report.
-3. ``syn/pnr_lbist/check.py``, the pass check. It differs from ``syn/pnr/check.py`` in its five
-   clocks, the crossings it requires and the port gap it accepts.
+3. The same pass check, ``syn/pnr/check.py``, with ``syn/pnr_lbist/check_settings.json``. These
+   settings give the five clocks, the crossings the check requires and the port gap it accepts.
 4. An equivalence check of the routed netlist against the RTL of ``syn/ol_lbist_synth.f``, with
    ``clk_i``, ``scan_clk_i`` and ``tck_i`` as clocks.
 5. The synthesized netlist in the logic BIST testbench (``st_smoke`` at 64x4, seed 1, behind the
