@@ -13,6 +13,10 @@ No target of ``ol_mbist`` is missed. ``make coverage`` measured every file of ``
 all 78 cover points that simulation can reach (see the verification document, section
 "Coverage").
 
+No target of ``ol_lbist`` is missed either. Every file of the logic BIST was measured at 93.9% of
+lines and 94.9% of branches or more, and all 35 of its cover points were hit (see the logic BIST
+verification document, section "Coverage").
+
 Weaknesses
 ----------
 

@@ -30,6 +30,9 @@ Testbench
      - Self-test runs against the model, and the scan-pin monitor
    * - ``dv/tb/lbist/ol_lbist_control_tests.svh``
      - Handshakes, time-outs, aborts, refusals, resets, the TAP and external mode
+   * - ``dv/tb/lbist/ol_lbist_cov_tests.svh``
+     - Directed corners: requests that meet in one cycle, an abort in the flush, external-mode
+       handshakes and capture windows
    * - ``dv/tb/lbist/tb_lbist.f``
      - File list of the testbench, read after ``rtl/ol_lbist.f``
    * - ``dv/tests/lbist_tests.list``
@@ -401,6 +404,39 @@ in that file. The CUT model's pin checks run in them as well.
    * - ``ct_ext_pattern``
      - One encoded external pattern through the tester pins
 
+Corner tests
+~~~~~~~~~~~~
+
+``ol_lbist_cov_tests.svh`` holds directed tests of corners that the other tests reach only by
+chance or not at all. Most are cases of the table "Where requests meet" of the interface
+specification, and each test expects the outcome that table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Subject
+   * - ``cov_requests_meet``
+     - TAP reads of ``CFG`` among back-to-back APB reads of ``ID``, so that TAP requests arrive
+       in setup and in access phases. Then a W1C of ``IRQ_STATUS`` and an ABORT at edges around
+       the end of a run. The end is the fall of ``iso_req_o``, which comes a fixed number of
+       edges after a CUT reset acknowledge given at a chosen edge, and round 0 measures it. A
+       clear at the end edge or before leaves done set, and an ABORT counts only if the run is
+       still busy after the edge that follows its access.
+   * - ``cov_abort_flush``
+     - ABORT from the edge before the last shift of the final unload to two edges after it, so
+       that it lands in the flush and in the resume
+   * - ``cov_ext_handshakes``
+     - An isolation time-out at entry, a CUT reset time-out at exit, and an entry whose
+       ``ENABLE`` is cleared while the isolation acknowledge is withheld, which must change
+       neither ``STATUS`` nor ``IRQ_STATUS``
+   * - ``cov_ext_windows``
+     - A window after a load of one datapath edge with ``scan_en_i`` high for just over half a
+       period, with ``test_mode_i`` falling zero to two cycles after its burst, so that the exit
+       is taken after the burst. Then a protocol break of ``scan_clk_i`` edges at every cycle of
+       a window, into which a TAP write that clears ``PROTO_ERR`` is released from Pause-DR.
+
 Run-time target
 ~~~~~~~~~~~~~~~
 
@@ -422,6 +458,84 @@ simulator's command line from ``tools/tools.mk``. A run by hand gives ``+test=NA
 
 The list of 76 runs takes about 25 s of wall-clock time on eight cores, of which ``st_key_on``
 takes 16 s and every other run 1 to 6 s.
+
+Coverage
+--------
+
+``make coverage`` measures the logic BIST with runs of its own, in the same target as
+``ol_mbist`` (see "Coverage" in the verification document), and fails any file of ``rtl/`` under
+90% of lines or branches and any missed cover point. ``dv/coverage/run.py`` takes the logic BIST
+as a second suite: the list ``dv/coverage/lbist_coverage.list``, ``rtl/ol_lbist.f``, the
+top-level testbench ``tb_lbist`` built with ``-GCHAINS`` and ``-GCHANNELS`` from a configuration
+written ``CHAINSxCHANNELS``, and the reference model and the CUT in C. The data of both suites
+are merged before the figures are taken, so the lines of ``ol_lbist`` that the chain testbench
+runs count as well.
+
+The three builds give Verilator the same coverage points, since the parameters change widths
+and loop bounds but no line or branch, so we build 64x4 alone, next to the clock controller's
+unit testbench. That unit testbench holds ``rst_ni`` low from time zero as the top-level
+testbenches do, so it is given to the runner as a further testbench and starts from zeros. With
+random initial values its planner ran on random commands until the first clock edge applied the
+reset, which counted lines that no run reaches, and half of its seeds failed the settle check
+there.
+
+The list holds 16 runs, 15 at 64x4 and one of the unit testbench, each with what it adds to the
+runs above it. They were chosen from the whole test list, the corner tests included, as a
+smallest set that gives every line, branch and cover point that the whole list gives.
+``ct_abort_stop`` runs with seed 214, the seed of its 32x1 line, because its 64x4 seed does not
+place the ABORT before STOP is taken. ``st_x_unmasked`` and the known runs are left out. The
+suite adds one build of about 200 s and one of about 90 s, which run beside the ``ol_mbist``
+builds, and 16 runs of a few seconds each.
+
+Eleven lines of ``ol_lbist_occ``, three of ``ol_lbist_decomp`` and two of ``ol_lbist_seq`` are
+excluded in ``dv/coverage/exclusions.tsv``, each with its reason: the default arms of cases that
+name every value their register takes, a capture that the sequencer never sends outside stopped
+mode (``a_cmd_mode``), and a capture or load that would start with its count already reached,
+which needs P or L of 0, values that START refuses. The other unreached lines stay in the
+figures. For most we found no legal input either: a command that meets a scan-enable rise it
+cannot follow, a resume or an external entry outside the mode the sequencer sends it in, a window
+opened while the controller's own scan-enable level is still high, and the isolation wait
+entered with its acknowledge still high. The CUT reset wait entered with its acknowledge still
+high can be reached by ``rst_ni`` during that handshake and a slow fall of the acknowledge, which
+no test does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``ol_lbist_compact.sv``
+     - 31/31, 100%
+     - 8/8, 100%
+   * - ``ol_lbist_decomp.sv``
+     - 57/57, 100%
+     - 23/24, 95.8%
+   * - ``ol_lbist_misr.sv``
+     - 8/8, 100%
+     - 6/6, 100%
+   * - ``ol_lbist_occ.sv``
+     - 123/131, 93.9%
+     - 74/78, 94.9%
+   * - ``ol_lbist_regs.sv``
+     - 139/139, 100%
+     - 62/62, 100%
+   * - ``ol_lbist_seq.sv``
+     - 187/193, 96.9%
+     - 84/88, 95.5%
+   * - ``ol_clk_gate.sv``
+     - 1/1, 100%
+     - 4/4, 100%
+   * - ``ol_clk_mux.sv``
+     - no line
+     - 2/2, 100%
+
+``ol_lbist.sv``, ``ol_lbist_pkg.sv`` and ``ol_lbist_table.sv`` hold no statement that Verilator
+counts. All 35 cover points of the logic BIST were hit. Verilator counts the eleven copies of
+``c_refusal`` in the generate loop of ``ol_lbist_regs`` as one point, so a missed refusal code
+would not show there, and ``ct_refusals`` checks every code on its own. The whole ``make
+coverage`` passed on the tree of commit ``bfad394`` in 17 min 44 s with ``JOBS=4``, 78 runs and
+113 cover points, of which the build of ``tb`` at ``NUM_MEMS`` 16 took 12 min.
 
 Results
 -------

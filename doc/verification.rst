@@ -1361,6 +1361,12 @@ the directed corner tests (``tap_state_walk`` to ``fifo_pop_gaps`` in the table 
 and seven short tests that reach the meeting of APB and TAP accesses, a full fail FIFO, software
 repair paths and an in-field member skipped for its weight (``infield_group_budget``).
 
+The logic BIST is measured in the same target with runs of its own. The runner takes it as a
+second suite, given after ``--suite`` with its list ``dv/coverage/lbist_coverage.list``, its RTL
+list, its top-level testbench ``tb_lbist`` with the parameters ``CHAINS`` and ``CHANNELS`` and
+its C files, and builds and runs it with the same flags. Its runs and figures are described in
+the logic BIST verification document, section "Coverage".
+
 ``verilator_coverage`` merges the runs' data into ``build/coverage/merged.dat`` and writes
 annotated sources to ``build/coverage/annotated``. The script reads the merged file and folds
 all instances of a module together: a line counts as hit when any block that contains it ran
