@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each line is a missed target, a proof that is not decided, a failing test or a weakness found by
-a test, a probe or by reasoning, with its reason. A feature of the specification that is not
-built would be listed here too, and release 1.0 has none.
+a test, a probe or by reasoning, with its reason, for both blocks. A feature of the
+specification that is not built would be listed here too, and release 1.1 has none.
 
 Missed targets
 --------------
@@ -136,6 +136,56 @@ Weaknesses
        the ``CMD`` access is tested, but no directed test pops around the start of a logging run
        that waited for an active production or in-field run, or in the cycle of that start.
        Only the ``ol_diag`` proof covers a pop that meets a clear.
+
+Weaknesses of the logic BIST
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - The APB read path leaves little margin in the synthesis estimate
+     - An APB access whose setup phase fell into the reset executes from the bus in its access
+       phase, so that ``pready_o`` never waits outside reset. That leaves a path from
+       ``paddr_i`` and ``penable_i`` through the register decode to ``prdata_o`` with 30% of
+       the period taken outside at each end. ``make lbist-synth`` estimates it at +0.09 ns
+       (64x4) and +0.01 ns (128x8) after layout, and the 64x4 layout measures +0.81 ns. One wait
+       state for such an access would take the path away.
+   * - ``cut_clk_o`` has no port delay
+     - It is the forwarded CUT clock, so the SDC times the CUT's data ports against the two test
+       clocks instead, and the layout check accepts exactly this gap. The skew between
+       ``cut_clk_o`` and the CUT's scan pins is the integrator's to close.
+   * - ``scan_en_i`` reaches ``cut_scan_en_o`` through logic
+     - In external mode ``cut_scan_en_o`` is ``scan_en_i`` OR the controller's own level, so the
+       tester's scan enable passes the block combinationally. Its setup against ``scan_clk_i``
+       is met with about 1.4 ns of slack in synthesis. The hold check against the fast test
+       clock is false by the tester protocol, with the reason in the SDC.
+   * - The synthesized netlist is simulated in self-test mode only
+     - ``make lbist-pnr`` runs ``st_smoke`` on the netlist, so the multiplexer's ``scan_clk_i``
+       branch and the tester pins are not simulated at gate level, and no simulation with the
+       routed delays is made. The equivalence check runs with ``control_rule: off``, so
+       glitches on the clock tree are not looked for there.
+   * - Two mutants of the compactor are waived as equivalent
+     - Rows 62 and 63 of the mutant table change the compactor's valid flag at a clear edge and
+       its last flag in reset. Both are equivalent at the ports of ``ol_lbist``, for the reasons
+       the table gives, but ``eqy`` on the compactor alone cannot show it, and no proof of the
+       whole block was made.
+   * - One mutant's kill rests on one random draw
+     - Row 59 (the decompressor's observe select) is killed only by ``ct_ext_pattern`` at
+       32x1, seed 272, whose cube happens to select an even chain index in group 0. A change to
+       that test's random stream could let it survive.
+   * - The protocol check can miss an event right after the fall of ``scan_en_i``
+     - A ``scan_clk_i`` edge or a raise of ``scan_en_i`` in the first two cycles of a window
+       cannot be told from the tester's last legal edge, so ``PROTO_ERR`` may stay clear. The
+       specification states this, and such an edge never reaches the datapath or the CUT.
+   * - The testbench's X checks run in the simulator only
+     - Verilator has no unknown value, so ``st_x_unmasked``, whose MISR assertion is meant to
+       fire, is left out of the coverage runs.
+   * - The logic BIST testbench repeats the DUT hook-up of the chain testbench's node
+     - ``dv/tb/ol_tb_lbist_node.sv`` connects one ``ol_lbist`` with its CUT and SoC models in
+       the same lines as ``dv/tb/lbist/tb_lbist.sv``, as the ``ol_mbist`` node does with its
+       testbench. ``tb_lbist.sv`` could use the node instead.
 
 Undecided proofs
 ----------------
