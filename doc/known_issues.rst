@@ -172,7 +172,7 @@ Weaknesses of the logic BIST
        the table gives, but ``eqy`` on the compactor alone cannot show it, and no proof of the
        whole block was made.
    * - One mutant's kill rests on one random draw
-     - Row 59 (the decompressor's observe select) is killed only by ``ct_ext_pattern`` at
+     - Row 59 (a stuck bit in the decompressor's active mask codes) is killed only by ``ct_ext_pattern`` at
        32x1, seed 272, whose cube happens to select an even chain index in group 0. A change to
        that test's random stream could let it survive.
    * - The protocol check can miss an event right after the fall of ``scan_en_i``
