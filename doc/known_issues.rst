@@ -171,10 +171,6 @@ Weaknesses of the logic BIST
        its last flag in reset. Both are equivalent at the ports of ``ol_lbist``, for the reasons
        the table gives, but ``eqy`` on the compactor alone cannot show it, and no proof of the
        whole block was made.
-   * - One mutant's kill rests on one random draw
-     - Row 59 (a stuck bit in the decompressor's active mask codes) is killed only by ``ct_ext_pattern`` at
-       32x1, seed 272, whose cube happens to select an even chain index in group 0. A change to
-       that test's random stream could let it survive.
    * - The protocol check can miss an event right after the fall of ``scan_en_i``
      - A ``scan_clk_i`` edge or a raise of ``scan_en_i`` in the first two cycles of a window
        cannot be told from the tester's last legal edge, so ``PROTO_ERR`` may stay clear. The
