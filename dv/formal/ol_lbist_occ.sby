@@ -8,7 +8,7 @@ abc pdr
 
 [script]
 read_verilog -formal ol_formal_step.v
-read_slang -D OL_FORMAL --extern-modules --top ol_lbist_occ_formal ol_lbist_pkg.sv ol_sync.sv ol_clk_gate.sv ol_clk_mux.sv ol_lbist_occ.sv ol_lbist_occ_check.sv
+read_slang -D OL_FORMAL --top ol_lbist_occ_formal ol_lbist_pkg.sv ol_sync.sv ol_clk_gate.sv ol_clk_mux.sv ol_lbist_occ.sv ol_lbist_occ_check.sv
 prep -top ol_lbist_occ_formal
 
 [files]
