@@ -385,7 +385,11 @@ through the entry.
 Clearing ``EXT.ENABLE`` over the TAP, or ``test_mode_i`` falling, ends the mode. ``EXT.ENABLE``
 clears whenever the synchronized ``test_mode_i`` is low. The exit waits
 until ``scan_en_i`` is low and no capture window is running: a request made while the tester
-shifts takes effect in the next capture window, after that window's burst. The block then
+shifts takes effect in the next capture window, after that window's burst. A request made
+while ``scan_en_i`` is low outside a window is taken at once, so the tester gives no further
+edge of ``scan_clk_i`` after it until ``EXT.ACTIVE`` reads clear. The block sees ``scan_en_i``
+through a synchronizer, and a load started within three cycles of such a request could
+otherwise meet the switch of the test clock. The block then
 switches the test clock back to ``clk_i``, lowers ``cut_scan_en_o`` if it is high and waits S
 cycles, restarts the functional clock, runs the CUT reset handshake and lowers ``iso_req_o``,
 and clears ``EXT.ACTIVE``. The datapath registers, ``chain_si_o`` among them, keep their last
@@ -467,9 +471,11 @@ edge of ``scan_clk_i`` inside the window breaks the protocol. The burst still co
 exactly P pulses, no shortened pulse reaches ``cut_clk_o``, the switch back waits for the end of
 the window, and the sticky flag ``EXT.PROTO_ERR`` is set. The pattern's responses are void, and
 the tester clears the flag over the TAP before it goes on. An edge of ``scan_clk_i`` inside the
-window never reaches the datapath or the CUT. The check is sure to see an event from the third
-edge of ``clk_i`` after the fall of ``scan_en_i`` to the switch back. One in the first two cycles
-cannot be told from the tester's last legal edge and may go unflagged. ``PROTO_ERR`` stays set
+window never reaches the datapath or the CUT. These promises and the check hold for an event
+from the third edge of ``clk_i`` after the fall of ``scan_en_i`` to the switch back. An event in
+the first two cycles cannot be told from the tester's last legal edge: it may go unflagged, and
+a ``scan_clk_i`` pulse given after ``scan_en_i`` rose again there can be cut short by the switch
+of the test clock. ``PROTO_ERR`` stays set
 through an exit and a new entry, until the TAP clears it or ``rst_ni`` comes.
 
 Handshakes and time-outs
