@@ -171,10 +171,17 @@ Weaknesses of the logic BIST
        its last flag in reset. Both are equivalent at the ports of ``ol_lbist``, for the reasons
        the table gives, but ``eqy`` on the compactor alone cannot show it, and no proof of the
        whole block was made.
-   * - The protocol check can miss an event right after the fall of ``scan_en_i``
-     - A ``scan_clk_i`` edge or a raise of ``scan_en_i`` in the first two cycles of a window
-       cannot be told from the tester's last legal edge, so ``PROTO_ERR`` may stay clear. The
-       specification states this, and such an edge never reaches the datapath or the CUT.
+   * - The clock switch of external mode relies on two tester rules
+     - The decisions to open a capture window and to leave external mode read ``scan_en_i``
+       through its synchronizer, two to three cycles late. The proof of the clock controller
+       found two traces that cut a pulse of ``cut_clk_o`` and of the datapath clock short: an
+       exit taken between loads while the tester has just raised ``scan_en_i`` and gives a
+       ``scan_clk_i`` edge, and a low pulse of ``scan_en_i`` of about one cycle followed by a
+       ``scan_clk_i`` edge. Both break a rule that the specification now states (no shift after
+       an exit requested between loads until ``EXT.ACTIVE`` clears, and no break in the first
+       two cycles of a window), and the proof assumes those rules. ``PROTO_ERR`` may stay clear
+       for a break in those two cycles. A switch that waits for ``scan_clk_i`` to be seen low
+       through a synchronizer of its own would remove both rules.
    * - The testbench's X checks run in the simulator only
      - Verilator has no unknown value, so ``st_x_unmasked``, whose MISR assertion is meant to
        fire, is left out of the coverage runs.

@@ -449,6 +449,69 @@ request read high at edge k first rose at edge k-1. ``st_key_on`` prints the fig
 ``run_time cycles=N bound=1392832`` and fails above the bound. Every other run at D = 1 with done
 enabled is held to the bound of its own T, L, P and S.
 
+Formal proofs
+-------------
+
+Four SymbiYosys jobs in ``dv/formal`` prove the logic BIST's contracts at small sizes, and
+``make formal`` runs them with the ``ol_mbist`` jobs. Each property is also written as
+concurrent SVA in the same checker, and the checkers are bound into every run of the logic BIST
+testbench (``ol_lbist_occ_bind.sv``, ``ol_lbist_seq_bind.sv``, ``ol_lbist_compact_bind.sv``,
+listed in ``tb_lbist.f``). The sequencer jobs narrow the package's counter widths at job time,
+and their harness refuses to elaborate if the narrowing did not take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Size
+     - Properties
+     - Method
+   * - ``ol_lbist_occ``
+     - L 1 to 3, D 1 or 2, P 1 to 4, S 1 to 7, with the real clock gate, multiplexer and
+       synchronizers on both clocks
+     - every burst is exactly P pulses at consecutive ``clk_i`` edges with scan enable low; at
+       least S edges (S + 1 after a change by the tester between edges) separate a change of
+       ``cut_scan_en_o`` from the next pulse; no shift pulse after the edge that follows an
+       abort; the select changes only with the fast gate closed, no pulse at that edge and the
+       synchronized ``scan_en_i`` low, or after a reported protocol error; the gates stay
+       closed for the edge after a switch to ``scan_clk_i``; the CUT and datapath pulses on the
+       ``clk_i`` side are exactly those planned; every high phase of ``cut_clk_o`` and of the
+       datapath clock is a whole high phase of its source (formal only, since it needs the
+       solver's time step)
+     - PDR, unbounded
+   * - ``ol_lbist_seq``
+     - time-out counters of 4 bits (run time-outs 0 to 15, reset sequence 6), pattern counts of
+       2 bits, intervals 0 to 2, against an abstract clock controller that keeps the command
+       contract of the design notes, with four-phase acknowledges through the real synchronizers
+     - the CUT clock is stopped only while ``iso_req_o`` is high and its acknowledge was seen;
+       ``iso_req_o`` falls only after a CUT reset handshake that started with the clock running;
+       a request falls only once acknowledged; a wait ends with the time-out verdict by edge
+       ``TIMEOUT + 4``, not before ``TIMEOUT + 3``, and only if no acknowledge came at edges 1
+       to ``TIMEOUT``
+     - PDR, unbounded
+   * - ``ol_lbist_seq_loads``
+     - as ``ol_lbist_seq``, pattern counts 1 to 3
+     - a run that is not aborted gives exactly sum(T) + 1 loads, of which sum(T) are compacted
+     - bounded, depth 48, which holds every whole run of up to about five patterns (the shortest
+       of three patterns ends at step 41). PDR did not finish within 10 minutes.
+   * - ``ol_lbist_compact``
+     - full widths, at 64x4, 32x1 and 128x8
+     - against a model of the specification's equations: an observed chain bit reaches lane
+       ``c mod 32`` one edge after its shift edge and channel ``c mod K`` two edges after it, a
+       masked one reaches neither, and the valid and last tags follow
+     - k-induction, depth 6
+
+The clock controller's harness assumes the tester rules of the specification: no raise of
+``scan_en_i`` before external mode is active, ``scan_en_i`` changes only while ``scan_clk_i`` is
+low, at most one rising edge of ``scan_clk_i`` per ``clk_i`` period, no shift after an exit
+requested between loads (``m_exit_after_load_start``, ``m_no_load_at_exit``), and no low pulse
+of ``scan_en_i`` shorter than four ``clk_i`` edges (``m_low_pulse_seen``). Protocol breaks later
+in a window stay free. The last two assumptions were added after the job found two traces that
+cut a pulse short without them, and the known-issues list holds that weakness. One planted RTL
+change per job was caught: a burst one pulse too long, an abort that does not stop a load, a
+time-out one edge late and one extra load per interval, and the compactor job fails on a chain
+folded into the wrong lane.
+
 Running the tests
 -----------------
 
