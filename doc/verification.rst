@@ -810,7 +810,8 @@ proof harness in ``dv/formal/<unit>_check.sv`` and a job file ``dv/formal/<unit>
 formal`` runs every job file in that folder from the repository root, which the paths in the job
 files assume. It keeps one work folder and log per job in ``build/formal``, prints one line per
 job and fails unless every job ends in PASS. An error, a time-out or an undecided proof is a
-failure. ``make ci`` runs it.
+failure. ``make ci`` runs it. The folder also holds the logic BIST's jobs (``ol_lbist_*``), which
+the logic BIST verification document describes.
 
 A job that ``dv/formal/known.list`` names, with its reason, has already run out of its 1800 s
 undecided. ``make formal`` starts such a job first and stops it after ``FORMAL_KNOWN_LIMIT``
