@@ -166,11 +166,12 @@ Weaknesses of the logic BIST
        branch and the tester pins are not simulated at gate level, and no simulation with the
        routed delays is made. The equivalence check runs with ``control_rule: off``, so
        glitches on the clock tree are not looked for there.
-   * - Two mutants of the compactor are waived as equivalent
-     - Rows 62 and 63 of the mutant table change the compactor's valid flag at a clear edge and
-       its last flag in reset. Both are equivalent at the ports of ``ol_lbist``, for the reasons
-       the table gives, but ``eqy`` on the compactor alone cannot show it, and no proof of the
-       whole block was made.
+   * - One mutant of the compactor is waived as equivalent
+     - Row 63 of the mutant table sets the compactor's last flag in reset. It is equivalent at
+       the ports of ``ol_lbist``, because the first datapath edge after a reset is always a
+       clear edge, but ``eqy`` on the compactor alone cannot show it, and no proof of the whole
+       block was made. Row 62, the valid flag at a clear edge, was waived for the same reason
+       until the compactor's checker, bound into the testbench, caught it.
    * - The clock switch of external mode relies on two tester rules
      - The decisions to open a capture window and to leave external mode read ``scan_en_i``
        through its synchronizer, two to three cycles late. The proof of the clock controller
