@@ -279,7 +279,10 @@ module ol_lbist_seq_check
       rst_timeout_done && busy_o);
 
 `ifndef OL_FORMAL
-  // The same rules over the past edges, for the simulator
+`ifndef VERILATOR
+  // The same rules over the past edges, for the simulator. Verilator 5.052 misjudges their
+  // unbounded repetitions (a_run_loads_sva fails on runs that pass), so the coverage build runs
+  // only the one-expression forms above.
   a_stop_isolated_sva: assert property (@(posedge clk_i) disable iff (!rst_ni)
       stop_taken |=> (iso_req_o && iso_granted_q) throughout held_q [*1:$] ##1 !held_q);
   a_release_after_reset_sva: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -294,6 +297,7 @@ module ol_lbist_seq_check
       $rose(busy_o) ##0 ((!abort_i && !result_o.iso_timeout && !result_o.rst_timeout)
                          throughout (!run_end [*0:$] ##1 run_end)) |->
       loads_q == patterns + LOADS_W'(1) && compacted_q == patterns);
+`endif
 `endif
 
 endmodule
