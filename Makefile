@@ -156,16 +156,22 @@ $(LINT_RUNS): lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GNUM_MEMS=$* $(LINT_WAIVERS) -F $(RTL_F)
 	$(SLANG) --quiet -Werror --top $(TOP) -G NUM_MEMS=$* -F $(RTL_F)
 
+# An illegal build must fail to elaborate, with the expected message: top, parameters, file
+# list, message and log name
+define refused-build
+@echo "lint $(1) $(2), to be refused"
+@command -v $(SLANG) >/dev/null || { echo "$(SLANG) is not on PATH"; exit 1; }
+@mkdir -p $(BUILD)/lint
+@if $(SLANG) --quiet --top $(1) $(2) -F $(3) > $(BUILD)/lint/$(5).log 2>&1; then \
+  echo "the illegal build elaborated"; exit 1; \
+fi
+@grep -qF '$(4)' $(BUILD)/lint/$(5).log || \
+  { echo "the illegal build was refused without \"$(4)\""; \
+    tail -n 5 $(BUILD)/lint/$(5).log; exit 1; }
+endef
+
 lint-refused:
-	@echo "lint $(REFUSED_PARAMS), to be refused"
-	@command -v $(SLANG) >/dev/null || { echo "$(SLANG) is not on PATH"; exit 1; }
-	@mkdir -p $(BUILD)/lint
-	@if $(SLANG) --quiet --top $(TOP) $(REFUSED_PARAMS) -F $(RTL_F) > $(BUILD)/lint/refused.log 2>&1; then \
-	  echo "the illegal build elaborated"; exit 1; \
-	fi
-	@grep -qF '$(REFUSED_MESSAGE)' $(BUILD)/lint/refused.log || \
-	  { echo "the illegal build was refused without \"$(REFUSED_MESSAGE)\""; \
-	    tail -n 5 $(BUILD)/lint/refused.log; exit 1; }
+	$(call refused-build,$(TOP),$(REFUSED_PARAMS),$(RTL_F),$(REFUSED_MESSAGE),refused)
 
 # simulation
 test: model-selftest
@@ -208,18 +214,8 @@ $(LBIST_LINT_RUNS): lbist-lint-%:
 	  -G CHAINS=$(word 1,$(subst x, ,$*)) -G CHANNELS=$(word 2,$(subst x, ,$*)) -F $(LBIST_RTL_F)
 
 lbist-lint-refused:
-	@command -v $(SLANG) >/dev/null || { echo "$(SLANG) is not on PATH"; exit 1; }
-	@mkdir -p $(BUILD)/lint
-	@for case in chains channels; do \
-	  if [ $$case = chains ]; then params='$(LBIST_REFUSED_CHAINS)'; message='$(LBIST_REFUSED_CHAINS_MESSAGE)'; \
-	  else params='$(LBIST_REFUSED_CHANNELS)'; message='$(LBIST_REFUSED_CHANNELS_MESSAGE)'; fi; \
-	  echo "lint $(LBIST_TOP) $$params, to be refused"; \
-	  if $(SLANG) --quiet --top $(LBIST_TOP) $$params -F $(LBIST_RTL_F) > $(BUILD)/lint/lbist_$$case.log 2>&1; then \
-	    echo "the illegal build elaborated"; exit 1; \
-	  fi; \
-	  grep -qF "$$message" $(BUILD)/lint/lbist_$$case.log || \
-	    { echo "the illegal build was refused without \"$$message\""; tail -n 5 $(BUILD)/lint/lbist_$$case.log; exit 1; }; \
-	done
+	$(call refused-build,$(LBIST_TOP),$(LBIST_REFUSED_CHAINS),$(LBIST_RTL_F),$(LBIST_REFUSED_CHAINS_MESSAGE),lbist_chains)
+	$(call refused-build,$(LBIST_TOP),$(LBIST_REFUSED_CHANNELS),$(LBIST_RTL_F),$(LBIST_REFUSED_CHANNELS_MESSAGE),lbist_channels)
 
 lbist-model-selftest:
 	@mkdir -p $(BUILD)/model
