@@ -3,7 +3,8 @@
 
 A line of the list reads NAME CONFIG SEED [known REASON | expect-error TEXT],
 where CONFIG is one of the top-level configurations given with --configs (the
-NUM_MEMS of ol_mbist, or CHAINSxCHANNELS of ol_lbist) or the name of another
+NUM_MEMS of ol_mbist, CHAINSxCHANNELS of ol_lbist, or dDELAYwSTATE_WORDScCOMMIT_DEPTH of
+ol_lockstep) or the name of another
 testbench. `known` marks a listed known issue, whose result is reported apart
 and does not fail the suite. `expect-error` marks a run that must end in an
 error whose line contains TEXT, such as an assertion that the test provokes on
@@ -12,7 +13,8 @@ purpose. Text after # is a comment. Another testbench is a unit testbench
 four instances and a logic BIST. Its top module carries the name of its file list.
 
 The build and run commands come from the Makefile as templates in which
-{rtl}, {config}, {chains}, {channels}, {list}, {test}, {seed} and {work} are
+{rtl}, {config}, {chains}, {channels}, {delay}, {words}, {depth}, {list}, {test}, {seed}
+and {work} are
 filled in, one pair
 for the top-level testbench and one for the other testbenches, where {list}
 is the other testbench's file list. The build command runs once per
@@ -81,18 +83,30 @@ def parse_list(path, configs, benches):
 
 
 SHAPE = re.compile(r"(\d+)x(\d+)")
+LOCKSTEP = re.compile(r"d(\d+)w(\d+)c(\d+)")
 
 
 def config_name(config):
     if config.isdigit():
         return f"NUM_MEMS={config}"
     shape = SHAPE.fullmatch(config)
-    return f"CHAINS={shape.group(1)} CHANNELS={shape.group(2)}" if shape else config
+    if shape:
+        return f"CHAINS={shape.group(1)} CHANNELS={shape.group(2)}"
+    lockstep = LOCKSTEP.fullmatch(config)
+    if lockstep:
+        return (f"DELAY={lockstep.group(1)} STATE_WORDS={lockstep.group(2)}"
+                f" COMMIT_DEPTH={lockstep.group(3)}")
+    return config
 
 
 def config_fields(config):
     shape = SHAPE.fullmatch(config)
-    return {"chains": shape.group(1), "channels": shape.group(2)} if shape else {}
+    if shape:
+        return {"chains": shape.group(1), "channels": shape.group(2)}
+    lockstep = LOCKSTEP.fullmatch(config)
+    if lockstep:
+        return {"delay": lockstep.group(1), "words": lockstep.group(2), "depth": lockstep.group(3)}
+    return {}
 
 
 def fill(template, fields):
