@@ -242,3 +242,11 @@ $(LBIST_GATE_SIM) --top $(basename $(notdir $(LBIST_GATE_RESET_TB))) $(LBIST_GAT
   > $(LBIST_PNR_OUT)/gate/reset.log 2>&1; status=$$?; tail -n 3 $(LBIST_PNR_OUT)/gate/reset.log; \
   [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(LBIST_PNR_OUT)/gate/reset.log
 endef
+
+# lockstep testbench and synthesis lint, one configuration dDELAYwSTATE_WORDScCOMMIT_DEPTH per build
+LOCKSTEP_SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top tb_lockstep -F {rtl} -F $(LOCKSTEP_TB_F) \
+  $(LOCKSTEP_MODEL_C) -GDELAY={delay} -GSTATE_WORDS={words} -GCOMMIT_DEPTH={depth}
+LOCKSTEP_SIM_BUILD = $(LOCKSTEP_SIM) --lint-only
+LOCKSTEP_SIM_RUN = $(LOCKSTEP_SIM) --seed {seed} -initreg random:{seed} +test={test} +seed={seed}
+LOCKSTEP_SYNTH_LINT = $(SYNTH_EXE) lint --top $(LOCKSTEP_TOP) --rules chip --no-latches --portable \
+  -F $(LOCKSTEP_RTL_F)
