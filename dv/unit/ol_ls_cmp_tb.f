@@ -1,0 +1,1 @@
+ol_ls_cmp_tb.sv
