@@ -1,0 +1,1 @@
+ol_ls_ckpt_tb.sv
