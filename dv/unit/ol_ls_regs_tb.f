@@ -1,0 +1,1 @@
+ol_ls_regs_tb.sv
