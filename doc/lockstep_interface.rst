@@ -231,10 +231,12 @@ records of the primary in cycle t are therefore in stage U in cycle t + D + 2.
      - ``core_status_t``: sleep, error
      - 2
 
-Every field is compared in every cycle, idle ones included. A mismatch in any group blocks
-every action of that stage, so a request or record is verified only when its whole compare
-cycle matched, the block is in RUN, and no fatal condition is raised in that cycle. A verified
-record writes its state words and the PC into the checkpoint. If the same index is written
+Every field is compared in every cycle, idle ones included. A request or record is checked
+when its whole compare cycle matched and the block is in RUN with no STOP in that cycle. The
+checks of the data port (configuration, replay and pairing) look at checked items. An item is
+verified when it is checked and no fatal condition is raised in that cycle, so a mismatch in any
+group, or a failed check of any item, blocks every action of that stage. A verified record
+writes its state words and the PC into the checkpoint. If the same index is written
 twice, ``write1`` wins, and a write at an index at or above W is ignored.
 
 After a mismatch, comparisons are ignored until the first compare cycle whose primary sample
@@ -245,9 +247,15 @@ Data port
 ---------
 
 The primary's stores, device accesses and fences are held in an in-order queue of
-``COMMIT_DEPTH`` entries. Memory loads pass it. Which accesses are device accesses is decided
-by the block's device regions, not by the core's attribute. A region matches an address when
-it is enabled and ``(addr & MASK) == (BASE & MASK)``.
+``COMMIT_DEPTH`` entries. Memory loads pass it. A load or store is a device access when its
+address falls in a device region or the core marks it as one, so an access on which the two
+disagree is held like a device access and never sent (see Configuration error). A region
+matches an address when it is enabled and ``(addr & MASK) == (BASE & MASK)``.
+
+A transaction is owed from the cycle it enters the port's SoC request register until its
+response or acknowledge arrives. A request enters that register only while fewer than
+``OUTSTANDING`` transactions are owed on the port, and once presented to the SoC it keeps its
+valid and fields until it is accepted, in every mode.
 
 - A store is released by the next verified record with the store flag, oldest first, and is
   sent when it reaches the head of the queue. A store accepted in cycle t with its record in
@@ -258,13 +266,16 @@ it is enabled and ``(addr & MASK) == (BASE & MASK)``.
   has been verified, it is at the head of the queue, and every data transaction sent before it
   has been answered or acknowledged. After a rollback it is simply repeated.
 - A memory load goes to the SoC at once unless it overlaps a store in the queue (same word,
-  any common byte enable), or the queue holds a device load not yet sent or a fence not yet
-  answered. Then it waits in a one-entry load slot, and the port accepts nothing else until
-  it has gone. There is no forwarding: the load is sent after the store and reads its value.
-  Loads go to the SoC in program order.
+  any common byte enable), the queue holds a device access not yet sent or a fence not yet
+  answered, or the SoC request register cannot take it in that cycle. Then it waits in a
+  one-entry load slot, and the port accepts nothing else until it has gone. There is no
+  forwarding: the load is sent after the store and reads its value. Loads go to the SoC in
+  program order.
+- A memory load (from the port or the slot) goes before a released queue head that is ready in
+  the same cycle, so that loads keep their one-cycle latency while stores are released. A
+  released head that has lost four cycles in a row goes first once.
 - The data ready depends only on the block's state: it is high while the primary is out of
-  reset, the queue is not full, the load slot is empty and fewer than ``OUTSTANDING``
-  transactions are owed on the port.
+  reset, the queue is not full and the load slot is empty.
 
 The SoC therefore sees a load pass an older held store to another word, as with any store
 buffer. A fence, and every device access, orders everything before it: nothing younger
@@ -279,9 +290,10 @@ interrupt. It is not a lockstep fault, and the core is not told.
 Configuration error
 ~~~~~~~~~~~~~~~~~~~
 
-A verified data request whose core attribute disagrees with the device regions is a
+A checked load or store whose core attribute disagrees with the device regions is a
 configuration error. The block enters FATAL with cause ``CONFIG``, and the request is never
-sent.
+sent. Fences and a load answered from the replay register are not checked against the
+regions, and the reserved kind code 3 is taken as a fence.
 
 Replay register
 ~~~~~~~~~~~~~~~
@@ -294,7 +306,7 @@ even while a rollback drains. When the primary is released with the register val
 checkpoint lies just before that load and the interrupt lines to the cores are held low until
 the register clears. The first data request of the re-execution is compared when it is
 accepted. If it is a load with the same address and byte enables, it is answered from the
-register and does not reach the SoC. Any other first request is held, and when it is verified
+register and does not reach the SoC. Any other first request is held, and when it is checked
 the block enters FATAL with cause ``REPLAY_MISMATCH``. It is never sent. The check does not look
 at the regions, so a region changed in STOPPED while the register is valid does not change the
 outcome.
@@ -302,7 +314,7 @@ outcome.
 Pairing checks
 ~~~~~~~~~~~~~~
 
-A verified record with the store flag when no unreleased store is held, and a first verified
+A checked record with the store flag when no unreleased store is held, and a first checked
 record after a device load was sent that lacks the device and load flags, are contract
 violations. The block enters FATAL with cause ``STORE_UNPAIRED`` or ``DEVICE_RECORD``.
 
@@ -313,9 +325,11 @@ A fetch goes to the SoC at once through one register stage. Its response goes to
 primary one cycle after it arrives and to the shadow ``D`` cycles later. A fetch whose address
 falls in a device region is not sent. Once its request is verified and every older fetch has
 been answered, it is answered with an error (valid, error, data zero), and the port accepts
-nothing else while it waits. Fetches are not checked against held stores. The fetch ready is
-high while the primary is out of reset, no device fetch waits, and fewer than
-``OUTSTANDING`` fetches are owed.
+nothing else while it waits. A device fetch still waiting when the primary is reset is
+discarded. It is not owed and does not hold a drain. Fetches are not checked against held
+stores. A fetch that the SoC request register cannot take waits in a one-entry skid register.
+The fetch ready is high while the primary is out of reset, the skid register is empty and no
+device fetch waits.
 
 Added latency: a memory load or fetch of the primary in cycle t is at the SoC in cycle t + 1,
 and a response at the SoC port in cycle t is at the primary in cycle t + 1.
@@ -354,8 +368,8 @@ A rollback starts when a mismatch is flagged in RUN or RECOVER (cycle f). It run
 
 1. ``alarm_rollback_o`` pulses and ``p_rst_no`` falls in cycle f + 1. ``s_rst_no`` falls ``D``
    cycles later.
-2. Drain. While the primary is in reset, held entries that are not released are discarded and
-   the load slot is emptied. Released stores are still sent. Responses still owed are
+2. Drain. While the primary is in reset, held entries that are not released, a waiting device
+   fetch and the load slot are discarded. Released stores are still sent. Responses still owed are
    absorbed and not given to the cores, device-load data goes into the replay register, and
    acknowledges are checked. The drain lasts at least two cycles and ends when neither port
    owes anything and no released store is left. If it lasts ``DRAIN_TIMEOUT`` cycles, the
@@ -366,16 +380,23 @@ A rollback starts when a mismatch is flagged in RUN or RECOVER (cycle f). It run
 4. Release. ``p_fetch_en_o`` rises in the cycle after the last restore write, and the mode is
    RUN from that cycle.
 
-With nothing owed at the SoC, ``p_fetch_en_o`` rises at most W + 24 cycles after the flag. A
-mismatch during a rollback starts it again from step 1.
+With nothing owed at the SoC and no released store held at the flag, ``p_fetch_en_o`` rises
+at most W + 24 cycles after the flag. Each released store held at the flag adds the time to
+send it and have it acknowledged. A mismatch during a rollback starts it again from step 1.
+STOP's drain and the restore of START and RESUME run in RECOVER too.
 
 Each rollback counts toward the retry limit. When a mismatch arrives with the retry counter
 already at ``RETRY``, the block enters FATAL with cause ``RETRY`` instead of rolling back, so a
 fault that never goes away ends FATAL after exactly ``RETRY`` rollbacks. ``PROGRESS`` verified
-records after the last rollback clear the counter.
+records after the last rollback clear the counter, and a ``PROGRESS`` of zero clears it at the
+first one. ``PROGRESS`` must therefore exceed the records that a faulty core can make before its
+fault shows, or a permanent fault rolls back for ever. The drain counter starts with the first
+cycle of reset, so a ``DRAIN_TIMEOUT`` below 2 ends every drain in FATAL.
 
 FATAL holds both cores in reset. Its cause is the first one raised, and with several in one
-cycle the lowest code.
+cycle the lowest code. Entering FATAL discards what is not released, as a drain does, and
+released stores are still sent, with no time-out. A queue parity error empties the whole queue,
+so nothing more is sent from it. START leaves FATAL and sets ``alarm_fatal_o`` back to ``01``.
 
 Commands
 ~~~~~~~~
@@ -387,22 +408,26 @@ Commands
 - START, in STOPPED or FATAL, clears the checkpoint (every word zero, the PC at
   ``BOOT_ADDR``), the queue, the replay register, the retry counter and the fatal cause, and
   then runs the restore and release, so boot and recovery share one path.
-- INJECT, in STOPPED, flips bit ``INJECT.BIT`` of group ``INJECT.GROUP`` on the shadow side for
+- INJECT, in STOPPED once STOPPED has lasted eight cycles (so that both cores' reset outputs
+  are being compared), flips bit ``INJECT.BIT`` of group ``INJECT.GROUP`` on the shadow side for
   one compare cycle. The result is the group mask flagged in that cycle, and the test passes
   when exactly that group flagged. It raises the injection interrupt.
 - CLEAR zeroes the counters, ``BUS_ERROR`` and the first mismatch record, in any mode.
 
 Both ports keep counting and routing what they owe in every mode, STOPPED and FATAL included.
-START and RESUME are refused while either port owes a transaction or holds a request that
-the SoC has not yet accepted, because the SoC matches responses by order alone. After a drain
+START and RESUME are refused while either port owes a transaction, holds a request that the
+SoC has not yet accepted, or holds a released store, because the SoC matches responses by order
+alone. After a drain
 time-out only ``rst_ni``, which the SoC shares, clears a SoC that never answers.
 
 Registers
 ---------
 
 APB4 on ``clk_i``. Every access completes with ``pready_o`` high in its access phase or one
-cycle later. Writes honour the byte strobes. Unmapped offsets read as zero and ignore writes.
-Reserved bits read as zero.
+cycle later, and its checks see the state of the cycle in which ``pready_o`` is high. Writes
+honour the byte strobes, and a write to ``CMD`` needs strobe 0. Unmapped offsets read as zero
+and ignore writes, read-only registers ignore writes without an error, and ``CMD`` reads as
+zero. Reserved bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -532,7 +557,10 @@ Reserved bits read as zero.
 The first mismatch record holds the first mismatch acted on after each release into RUN.
 ``FIRST_CYCLE`` counts ``clk_i`` cycles from the end of ``rst_ni``.
 
-The injection result fields of ``STATUS`` hold the last injection's result until the next one.
+The injection result fields of ``STATUS`` hold the last injection's result, and a new INJECT
+clears them until its own result arrives. CLEAR leaves ``BUS_ERROR_ADDR`` as it is. An event in
+the same cycle as CLEAR, or as a write-one-to-clear of its interrupt bit, is counted or set
+after the clear.
 ``irq_o`` is high while any bit of ``IRQ_STATUS`` is set with its enable bit. The fatal
 interrupt is set on every entry into FATAL.
 
@@ -558,7 +586,8 @@ recorded.
        STOPPED
    * - 2
      - ``BUSY``
-     - START or RESUME while a port owes something
+     - START or RESUME while a port owes something or holds a released store, INJECT before
+       STOPPED has lasted eight cycles
    * - 5
      - ``INDEX``
      - INJECT with a bit at or above its group's width, a read of ``CKPT_DATA`` with an index
@@ -615,11 +644,12 @@ Reset
 
 ``rst_ni`` resets the whole block and, through ``p_rst_no`` and ``s_rst_no``, both cores. Its
 assertion takes effect at once, and the block leaves reset two edges after its release, in
-STOPPED with both cores held. No port accepts a transfer while the logic behind it is in
-reset: ``p_fetch_ready_o``, ``p_data_ready_o`` and ``pready_o`` are low, and so are both SoC
-request valids. The SoC side of both ports is expected to share ``rst_ni``. A response that
-arrives while a port owes nothing is dropped, so a SoC that does not share the reset cannot
-hang the block or reach a core.
+STOPPED with both cores held. The checkpoint is cleared as by START with the reset value of
+``BOOT_ADDR``, every entry with good parity. No port accepts a transfer while the logic behind
+it is in reset: ``p_fetch_ready_o``, ``p_data_ready_o`` and ``pready_o`` are low, and so are both
+SoC request valids. The SoC side of both ports must share ``rst_ni``, because a response still
+owed from before the reset would otherwise be taken for the answer to a later request. A
+response that arrives while a port owes nothing is dropped and does not hang the block.
 
 .. list-table::
    :header-rows: 1
@@ -660,6 +690,14 @@ Where requests meet
    * - a fetch into a device region behind fetches still owed
      - answered with an error after their responses, in order
    * - a memory load and a released store ready in the same cycle
-     - the order between them is free, since they are to different words
+     - the load goes first, unless the store has lost four cycles in a row
+   * - a fatal condition and STOP in the same cycle
+     - FATAL
+   * - a mismatch with the retry counter at ``RETRY``, and STOP, in the same cycle
+     - FATAL with cause ``RETRY``
+   * - a device fetch waiting at a mismatch, STOP or FATAL
+     - discarded, the core fetches it again after the restore
+   * - a checked store record and a failed check of another item in the same cycle
+     - nothing is verified in that cycle, the store is not released
    * - a response after ``rst_ni`` with nothing owed
      - dropped
