@@ -67,6 +67,10 @@ package ol_ls_pkg;
   // Cycles of core reset before the restore starts
   localparam int unsigned RESET_CYCLES = 2;
 
+  // Cycles in STOPPED before an injection is taken
+  localparam int unsigned STOP_SETTLE_W = 4;
+  localparam logic [STOP_SETTLE_W-1:0] STOP_SETTLE = 4'd8;
+
   // Data request kinds; the reserved code is taken as a fence
   typedef enum logic [1:0] {
     KIND_LOAD     = 2'd0,

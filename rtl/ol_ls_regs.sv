@@ -221,6 +221,7 @@ module ol_ls_regs
   logic                            live;
   logic                            inject_in_range;
   logic                            window_in_range;
+  logic                            settled;
   refusal_e                        refusal;
 
   assign command = cmd_t'(acc_q.wdata[CMD_W-1:0] & {CMD_W{acc_q.strb[0]}});
@@ -232,13 +233,30 @@ module ol_ls_regs
   assign window_in_range = (ckpt_index_q < (INDEX_W + 1)'(STATE_WORDS)) ||
       (ckpt_index_q == CKPT_PC_INDEX);
 
+  // An injection waits until STOPPED has lasted long enough for both cores' reset outputs to
+  // reach the compare at the largest DELAY, so that it cannot meet the tail of a mismatch.
+  logic [STOP_SETTLE_W-1:0] stopped_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopped_cycles_q <= '0;
+    end else if (!stopped) begin
+      stopped_cycles_q <= '0;
+    end else if (!settled) begin
+      stopped_cycles_q <= stopped_cycles_q + 1'b1;
+    end
+  end
+
+  assign settled = stopped_cycles_q == STOP_SETTLE;
+
   always_comb begin
     if (command_write && !$onehot(command)) begin
       refusal = REFUSE_COMMAND;
     end else if (command_write && ((command.start && live) || (command.stop && !live) ||
                                    ((command.resume || command.inject) && !stopped))) begin
       refusal = REFUSE_MODE;
-    end else if (command_write && (command.start || command.resume) && busy_i) begin
+    end else if (command_write && (((command.start || command.resume) && busy_i) ||
+                                   (command.inject && !settled))) begin
       refusal = REFUSE_BUSY;
     end else if ((command_write && command.inject && !inject_in_range) ||
                  (window_read && !window_in_range)) begin

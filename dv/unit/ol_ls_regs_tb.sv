@@ -148,6 +148,7 @@ module ol_ls_regs_tb
   cmd_t        expected_cmd;
   inject_t     expected_inject;
   mode_e       previous_mode;
+  int unsigned stopped_for;
   bit          decoded;
   bit          late_seen;
   int unsigned refusals_seen   [7];
@@ -182,6 +183,7 @@ module ol_ls_regs_tb
     expected_cmd = '0;
     expected_inject = '0;
     previous_mode = MODE_STOPPED;
+    stopped_for = 0;
     decoded = 1'b0;
   endtask
 
@@ -268,7 +270,7 @@ module ol_ls_regs_tb
       if ($countones(bits) != 1) return 4'd3;
       if ((bits[0] && live) || (bits[1] && !live) || ((bits[2] || bits[3]) && mode != MODE_STOPPED))
         return 4'd1;
-      if ((bits[0] || bits[2]) && busy) return 4'd2;
+      if (((bits[0] || bits[2]) && busy) || (bits[3] && stopped_for < 8)) return 4'd2;
       if (bits[3] && m.inject_bit >= width_of(m.inject_group)) return 4'd5;
       return 4'd0;
     end
@@ -411,6 +413,7 @@ module ol_ls_regs_tb
       };
       m.irq_status |= events;
       previous_mode = mode;
+      stopped_for = (mode != MODE_STOPPED) ? 0 : (stopped_for < 8) ? stopped_for + 1 : 8;
 
       expected_cmd = next_cmd;
       expected_inject = next_inject;
