@@ -1,0 +1,1 @@
+ol_ls_ctrl_tb.sv
