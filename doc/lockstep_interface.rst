@@ -186,7 +186,9 @@ its own pins (see the verification document, section Testbench core).
    cycle of the request. Once accepted, a store, device access or fence always retires: its
    instruction's record follows, or, for a device load answered with an error, the record of
    the trap entry that replaces it, with the same flags. An interrupt is taken only at an
-   instruction that has not issued a store, device access or fence.
+   instruction that has not issued a store, device access or fence. A request that is valid
+   and still waiting for ready counts as issued, and a core issues nothing in the cycle in
+   which it takes an interrupt.
 4. The retire port gives at most one record per cycle, in program order. A record carries the
    next PC (a trap entry included), up to two state-word writes (index below W, 32-bit data)
    and flags for a store, a load and a device access. Every architectural change of the
@@ -379,6 +381,11 @@ A rollback starts when a mismatch is flagged in RUN or RECOVER (cycle f). It run
    later. A checkpoint word with bad parity enters FATAL with cause ``CKPT_PARITY``.
 4. Release. ``p_fetch_en_o`` rises in the cycle after the last restore write, and the mode is
    RUN from that cycle.
+
+RUN is therefore entered at least W + 3 cycles after the primary's reset was asserted, which is
+more than the ``D`` + 2 cycles that a sample takes to reach stage U. No request or record of the
+cores from before the reset reaches stage U while it is open, whatever mix of STOP, RESUME and
+mismatches came before.
 
 With nothing owed at the SoC and no released store held at the flag, ``p_fetch_en_o`` rises
 at most W + 24 cycles after the flag. Each released store held at the flag adds the time to

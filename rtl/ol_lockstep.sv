@@ -422,6 +422,23 @@ module ol_lockstep
   );
 
   // Assertions
+`ifndef SYNTHESIS
+  // Samples of the cores from before their last reset must have left stage U before it opens
+  logic [INDEX_W+1:0] since_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (!p_rst_no) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  `OL_ASSERT(a_no_stale_sample, !u_run || since_reset_q > (INDEX_W + 2)'(DELAY + 2), clk_i, rst_n)
+`endif
+
   `OL_ASSERT(a_stage_u_run, !u_open || mode == MODE_RUN, clk_i, rst_n)
   `OL_ASSERT(a_stage_u_flag, !(u_open && flag), clk_i, rst_n)
   `OL_ASSERT(a_alarm_pair, alarm_fatal_o == 2'b01 || alarm_fatal_o == 2'b10, clk_i, rst_n)
