@@ -330,8 +330,9 @@ been answered, it is answered with an error (valid, error, data zero), and the p
 nothing else while it waits. A device fetch still waiting when the primary is reset is
 discarded. It is not owed and does not hold a drain. Fetches are not checked against held
 stores. A fetch that the SoC request register cannot take waits in a one-entry skid register.
-The fetch ready is high while the primary is out of reset, the skid register is empty and no
-device fetch waits.
+The fetch ready is high while the primary is out of reset, the skid register is empty, no
+device fetch waits, and fewer than ``OUTSTANDING`` fetches are owed or waiting to be sent, so
+the port never owes more than ``OUTSTANDING``.
 
 Added latency: a memory load or fetch of the primary in cycle t is at the SoC in cycle t + 1,
 and a response at the SoC port in cycle t is at the primary in cycle t + 1.
