@@ -1,0 +1,1 @@
+ol_ls_commit_tb.sv
