@@ -271,15 +271,7 @@ module ol_lockstep
   );
 
   // Stage U: acts in RUN only, and not in a cycle that raises a fatal condition
-  assign fatal = '{
-          ckpt_parity: ckpt_parity_err,
-          queue_parity: commit_fatal.queue_parity,
-          replay_parity: commit_fatal.replay_parity,
-          replay_mismatch: commit_fatal.replay_mismatch,
-          config_error: commit_fatal.config_error,
-          store_unpaired: commit_fatal.store_unpaired,
-          device_record: commit_fatal.device_record
-      };
+  assign fatal = commit_fatal | fatal_t'{ckpt_parity: ckpt_parity_err, default: '0};
 
   assign u_open = u_run && (fatal == '0);
   assign verify_fetch = u_open && stage_u.out.fetch.valid && stage_u.fetch_ready;
@@ -441,6 +433,7 @@ module ol_lockstep
 
   `OL_ASSERT(a_stage_u_run, !u_open || mode == MODE_RUN, clk_i, rst_n)
   `OL_ASSERT(a_stage_u_flag, !(u_open && flag), clk_i, rst_n)
+  `OL_ASSERT(a_flag_group, !flag || flag_mask != '0, clk_i, rst_n)
   `OL_ASSERT(a_alarm_pair, alarm_fatal_o == 2'b01 || alarm_fatal_o == 2'b10, clk_i, rst_n)
   `OL_ASSERT(a_alarm_fatal, (alarm_fatal_o == 2'b10) == (mode == MODE_FATAL), clk_i, rst_n)
   `OL_ASSERT(a_cores_held, mode == MODE_RUN || mode == MODE_RECOVER || !p_rst_no, clk_i, rst_n)

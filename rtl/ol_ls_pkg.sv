@@ -11,7 +11,6 @@ package ol_ls_pkg;
   localparam int unsigned MAX_DELAY = 4;
   localparam int unsigned MAX_STATE_WORDS = 64;
   localparam int unsigned INDEX_W = 6;
-  localparam int unsigned MAX_COMMIT_DEPTH = 16;
   localparam int unsigned MAX_OUTSTANDING = 8;
   localparam int unsigned MAX_IRQS = 32;
   localparam int unsigned REGIONS = 2;
