@@ -24,7 +24,8 @@ HEADER = """\
 # the product. Rows were drawn by draw.py, the test column is filled by hand, and
 # status is open, `waived REASON` (at most two rows) or `known REASON` (a survivor listed in
 # the known-issues list, reported apart). Rows of units named ol_lbist_* belong to the logic
-# BIST and run against its own tests (make mutants selects them by unit name).
+# BIST and rows of ol_lockstep and ol_ls_* to the lockstep block, and each block's rows run
+# against its own tests (make mutants selects them by unit name).
 """
 
 # Declarations, assertions, reset tests, enum and constant items, lint sinks
