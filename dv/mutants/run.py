@@ -144,11 +144,12 @@ def main():
             return 1
     units = set(read_words(args.units))
     rows, errors = read_table(args.table)
-    rows = [row for row in rows if re.match(args.select, row["unit"])]
-    tests = {line.split()[0] for line in read_words(args.tests) if "known" not in line.split()[3:4]}
+    # The limit on waivers holds for the whole table, whichever block is run
     waived = [row for row in rows if row["status"].startswith("waived")]
     if len(waived) > MAX_WAIVED:
-        errors.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+        errors.append(f"{len(waived)} rows of the table are waived, at most {MAX_WAIVED} may be")
+    rows = [row for row in rows if re.match(args.select, row["unit"])]
+    tests = {line.split()[0] for line in read_words(args.tests) if "known" not in line.split()[3:4]}
     enabled = [row for row in rows if row["unit"] in units]
     waiting = sorted({row["unit"] for row in rows} - units)
     if waiting:
