@@ -245,8 +245,110 @@ endef
 
 # lockstep testbench and synthesis lint, one configuration dDELAYwSTATE_WORDScCOMMIT_DEPTH per build
 LOCKSTEP_SIM = $(SIM_EXE) sim --timescale 1ns/1ps --top tb_lockstep -F {rtl} -F $(LOCKSTEP_TB_F) \
-  $(LOCKSTEP_MODEL_C) -GDELAY={delay} -GSTATE_WORDS={words} -GCOMMIT_DEPTH={depth}
+  $(LOCKSTEP_MODEL_C) -GDELAY={delay} -GSTATE_WORDS={words} -GCOMMIT_DEPTH={depth} \
+  -GOUTSTANDING={outstanding}
 LOCKSTEP_SIM_BUILD = $(LOCKSTEP_SIM) --lint-only
 LOCKSTEP_SIM_RUN = $(LOCKSTEP_SIM) --seed {seed} -initreg random:{seed} +test={test} +seed={seed}
 LOCKSTEP_SYNTH_LINT = $(SYNTH_EXE) lint --top $(LOCKSTEP_TOP) --rules chip --no-latches --portable \
   -F $(LOCKSTEP_RTL_F)
+
+# lockstep synthesis, one configuration dDELAYwSTATE_WORDScCOMMIT_DEPTH per call, in its own folder
+LOCKSTEP_SYNTH_ARGS = -top $(LOCKSTEP_TOP) -list $(LOCKSTEP_RTL_F) -sdc $(LOCKSTEP_SDC) -threads $(JOBS) \
+  -libs $(call comma_list,$(SYNTH_LIBS)) -lefs $(call comma_list,$(SYNTH_LEFS)) \
+  -resets $(call comma_list,$(LOCKSTEP_RESETS))
+ls_synth_params = DELAY=$(call ls_delay,$(1)),STATE_WORDS=$(call ls_words,$(1)),COMMIT_DEPTH=$(call ls_depth,$(1))
+
+define run-lockstep-synthesis
+@rm -rf $(LOCKSTEP_SYNTH_OUT)/$(1) && mkdir -p $(LOCKSTEP_SYNTH_OUT)/$(1)
+@echo "synthesis of $(LOCKSTEP_TOP) $(1)"
+$(SYNTH_EXE) --run-record $(LOCKSTEP_SYNTH_OUT)/$(1)/run.json tools/synth.tcl $(LOCKSTEP_SYNTH_ARGS) \
+  -out $(LOCKSTEP_SYNTH_OUT)/$(1) -params $(call ls_synth_params,$(1)) \
+  > $(LOCKSTEP_SYNTH_OUT)/$(1)/synth.log 2>&1; status=$$?; \
+  if [ -f $(LOCKSTEP_SYNTH_OUT)/$(1)/results.rpt ]; then \
+    grep -h '^Note: \[FLOW-04[0126]\]' $(LOCKSTEP_SYNTH_OUT)/$(1)/synth.log; \
+    grep -v '^#' $(LOCKSTEP_SYNTH_OUT)/$(1)/results.rpt; \
+  fi; \
+  if [ $$status -ne 0 ]; then \
+    grep -E '^(ERROR|Warning: \[SDC)' $(LOCKSTEP_SYNTH_OUT)/$(1)/synth.log; tail -n 5 $(LOCKSTEP_SYNTH_OUT)/$(1)/synth.log; \
+  fi; \
+  exit $$status
+endef
+
+# lockstep layout at the RTL's defaults: synthesis, the router under OpenROAD-flow-scripts,
+# equivalence of the routed netlist, and the synthesized netlist in the simulator
+LOCKSTEP_PNR_SYNTH_ARGS = -top $(LOCKSTEP_TOP) -list $(LOCKSTEP_RTL_F) -sdc $(LOCKSTEP_SDC) \
+  -out $(LOCKSTEP_PNR_OUT)/synth -threads $(JOBS) -stages $(LOCKSTEP_PNR_OUT)/synth/stages \
+  -libs $(call comma_list,$(SYNTH_LIBS)) -lefs $(call comma_list,$(SYNTH_LEFS)) \
+  -resets $(call comma_list,$(LOCKSTEP_RESETS))
+
+define run-lockstep-pnr-synthesis
+@rm -rf $(LOCKSTEP_PNR_OUT)/synth && mkdir -p $(LOCKSTEP_PNR_OUT)/synth
+$(SYNTH_EXE) --run-record $(LOCKSTEP_PNR_OUT)/synth/run.json tools/synth.tcl $(LOCKSTEP_PNR_SYNTH_ARGS) \
+  > $(LOCKSTEP_PNR_OUT)/synth/synth.log 2>&1 || \
+  { grep -E '^(ERROR|Warning)' $(LOCKSTEP_PNR_OUT)/synth/synth.log; tail -n 5 $(LOCKSTEP_PNR_OUT)/synth/synth.log; exit 1; }
+@grep -v '^#' $(LOCKSTEP_PNR_OUT)/synth/results.rpt
+endef
+
+define run-lockstep-layout
+@rm -rf $(LOCKSTEP_PNR_OUT)/flow && mkdir -p $(LOCKSTEP_PNR_OUT)/flow
+MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LOCKSTEP_PNR_CONFIG)) \
+  WORK_HOME=$(abspath $(LOCKSTEP_PNR_OUT)/flow) OPENROAD_EXE=$$(command -v $(ROUTER_EXE)) \
+  NETLIST=$(abspath $(LOCKSTEP_PNR_OUT)/synth/$(LOCKSTEP_TOP).v) NUM_CORES=$(JOBS) \
+  > $(LOCKSTEP_PNR_OUT)/flow/flow.log 2>&1 || { tail -n 20 $(LOCKSTEP_PNR_OUT)/flow/flow.log; exit 1; }
+endef
+
+# One clock, so the control rule stays on and also looks for glitches on the clock and resets.
+define LOCKSTEP_EQUIV_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(LOCKSTEP_TOP)'
+verilog_design2_top: '$(LOCKSTEP_TOP)'
+liberty_files: [$(call comma_list,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+budget_wall_s: $(EQUIV_TIMEOUT)
+report_json: 'report.json'
+log_file: 'equiv.log'
+endef
+export LOCKSTEP_EQUIV_JOB
+
+define run-lockstep-equivalence
+@rm -rf $(LOCKSTEP_PNR_OUT)/equiv && mkdir -p $(LOCKSTEP_PNR_OUT)/equiv/in
+$(SYNTH_EXE) ref --top $(LOCKSTEP_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
+  -o $(LOCKSTEP_PNR_OUT)/equiv/in/ref.v --findings $(LOCKSTEP_PNR_OUT)/equiv/findings.txt -F $(LOCKSTEP_RTL_F) \
+  > $(LOCKSTEP_PNR_OUT)/equiv/ref.log 2>&1 || { tail -n 5 $(LOCKSTEP_PNR_OUT)/equiv/ref.log; exit 1; }
+cp $(LOCKSTEP_PNR_RESULTS)/6_final.v $(LOCKSTEP_PNR_OUT)/equiv/in/routed.v
+cp -r $(LOCKSTEP_PNR_OUT)/synth/stages $(LOCKSTEP_PNR_OUT)/equiv/in/stages
+@echo "$$LOCKSTEP_EQUIV_JOB" > $(LOCKSTEP_PNR_OUT)/equiv/job.yaml
+cd $(LOCKSTEP_PNR_OUT)/equiv && $(EQUIV_EXE) --config job.yaml > run.log 2>&1; status=$$?; \
+  grep -h 'Verdict:' equiv.log | cut -c 1-160; exit $$status
+endef
+
+# The layout's own netlist goes into the testbench, renamed ol_lockstep_gate behind the shell.
+# The OL_GATE_ defines tell the shell and the reset bench the netlist's parameters.
+LOCKSTEP_GATE_DEFINES = +define+OL_GATE_DELAY=$(call ls_delay,$(LOCKSTEP_GATE_CONFIG)) \
+  +define+OL_GATE_STATE_WORDS=$(call ls_words,$(LOCKSTEP_GATE_CONFIG)) \
+  +define+OL_GATE_COMMIT_DEPTH=$(call ls_depth,$(LOCKSTEP_GATE_CONFIG)) \
+  +define+OL_GATE_OUTSTANDING=$(LOCKSTEP_GATE_OUTSTANDING) +define+OL_GATE_IRQS=$(LOCKSTEP_GATE_IRQS)
+LOCKSTEP_GATE_SIM = $(SIM_EXE) sim --timescale 1ns/1ps -nospecify -F $(LOCKSTEP_PNR_OUT)/gate/gate.f
+
+define run-lockstep-gate-test
+@rm -rf $(LOCKSTEP_PNR_OUT)/gate && mkdir -p $(LOCKSTEP_PNR_OUT)/gate
+sed 's/^module $(LOCKSTEP_TOP)(/module $(LOCKSTEP_TOP)_gate(/' $(LOCKSTEP_PNR_OUT)/synth/$(LOCKSTEP_TOP).v \
+  > $(LOCKSTEP_PNR_OUT)/gate/$(LOCKSTEP_TOP)_gate.v
+printf '%s\n' $(LOCKSTEP_GATE_DEFINES) +incdir+$(abspath rtl) $(abspath rtl/ol_ls_pkg.sv) \
+  $(abspath $(LOCKSTEP_GATE_SHELL)) $(abspath $(LOCKSTEP_PNR_OUT)/gate/$(LOCKSTEP_TOP)_gate.v) $(STDCELL_MODELS) \
+  > $(LOCKSTEP_PNR_OUT)/gate/gate.f
+$(LOCKSTEP_GATE_SIM) --top tb_lockstep -F $(LOCKSTEP_TB_F) $(LOCKSTEP_MODEL_C) \
+  $(subst -G ,-G,$(call ls_params,$(LOCKSTEP_GATE_CONFIG))) --seed $(LOCKSTEP_GATE_SEED) \
+  -initreg random:$(LOCKSTEP_GATE_SEED) +test=$(LOCKSTEP_GATE_TEST) +seed=$(LOCKSTEP_GATE_SEED) \
+  > $(LOCKSTEP_PNR_OUT)/gate/test.log 2>&1; status=$$?; tail -n 3 $(LOCKSTEP_PNR_OUT)/gate/test.log; \
+  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(LOCKSTEP_PNR_OUT)/gate/test.log
+$(LOCKSTEP_GATE_SIM) --top $(basename $(notdir $(LOCKSTEP_GATE_RESET_TB))) $(LOCKSTEP_GATE_RESET_TB) \
+  > $(LOCKSTEP_PNR_OUT)/gate/reset.log 2>&1; status=$$?; tail -n 3 $(LOCKSTEP_PNR_OUT)/gate/reset.log; \
+  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(LOCKSTEP_PNR_OUT)/gate/reset.log
+endef
