@@ -4,7 +4,7 @@
 A line of the list reads NAME CONFIG SEED [known REASON | expect-error TEXT],
 where CONFIG is one of the top-level configurations given with --configs (the
 NUM_MEMS of ol_mbist, CHAINSxCHANNELS of ol_lbist, or dDELAYwSTATE_WORDScCOMMIT_DEPTH of
-ol_lockstep) or the name of another
+ol_lockstep, with oOUTSTANDING after it where that is not 4) or the name of another
 testbench. `known` marks a listed known issue, whose result is reported apart
 and does not fail the suite. `expect-error` marks a run that must end in an
 error whose line contains TEXT, such as an assertion that the test provokes on
@@ -13,8 +13,8 @@ purpose. Text after # is a comment. Another testbench is a unit testbench
 four instances and a logic BIST. Its top module carries the name of its file list.
 
 The build and run commands come from the Makefile as templates in which
-{rtl}, {config}, {chains}, {channels}, {delay}, {words}, {depth}, {list}, {test}, {seed}
-and {work} are
+{rtl}, {config}, {chains}, {channels}, {delay}, {words}, {depth}, {outstanding}, {list},
+{test}, {seed} and {work} are
 filled in, one pair
 for the top-level testbench and one for the other testbenches, where {list}
 is the other testbench's file list. The build command runs once per
@@ -83,7 +83,7 @@ def parse_list(path, configs, benches):
 
 
 SHAPE = re.compile(r"(\d+)x(\d+)")
-LOCKSTEP = re.compile(r"d(\d+)w(\d+)c(\d+)")
+LOCKSTEP = re.compile(r"d(\d+)w(\d+)c(\d+)(?:o(\d+))?")
 
 
 def config_name(config):
@@ -95,7 +95,7 @@ def config_name(config):
     lockstep = LOCKSTEP.fullmatch(config)
     if lockstep:
         return (f"DELAY={lockstep.group(1)} STATE_WORDS={lockstep.group(2)}"
-                f" COMMIT_DEPTH={lockstep.group(3)}")
+                f" COMMIT_DEPTH={lockstep.group(3)} OUTSTANDING={lockstep.group(4) or 4}")
     return config
 
 
@@ -105,7 +105,8 @@ def config_fields(config):
         return {"chains": shape.group(1), "channels": shape.group(2)}
     lockstep = LOCKSTEP.fullmatch(config)
     if lockstep:
-        return {"delay": lockstep.group(1), "words": lockstep.group(2), "depth": lockstep.group(3)}
+        return {"delay": lockstep.group(1), "words": lockstep.group(2), "depth": lockstep.group(3),
+                "outstanding": lockstep.group(4) or "4"}
     return {}
 
 
