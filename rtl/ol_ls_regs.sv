@@ -535,7 +535,19 @@ module ol_ls_regs
   `OL_ASSERT(a_setup_then_access, apb_setup |=> apb_access, clk_i, rst_ni)
   `OL_ASSERT(a_access_stable, apb_setup |=> $stable({pwrite_i, paddr_i, pwdata_i, pstrb_i}), clk_i,
              rst_ni)
-  `OL_ASSERT(a_one_wait_state, apb_access && !pready_o |=> exec, clk_i, rst_ni)
+  // An access phase that began in reset is decoded in the first cycle after it, so the one wait
+  // state is counted from the edge that ends reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  `OL_ASSERT(a_one_wait_state, out_of_reset_q && apb_access && !pready_o |=> exec, clk_i, rst_ni)
   `OL_ASSERT(a_response_in_access, pslverr_o || prdata_o != '0 |-> exec, clk_i, rst_ni)
 
   // Commands, and the mode that the next access will see
