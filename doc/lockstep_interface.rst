@@ -433,7 +433,9 @@ Registers
 
 APB4 on ``clk_i``. Every access completes with ``pready_o`` high in its access phase or one
 cycle later, counted from the edge at which the block leaves reset for an access that began in
-reset, and its checks see the state of the cycle in which ``pready_o`` is high. Writes
+reset, and its checks see the state of the cycle in which ``pready_o`` is high. Out of reset,
+``pready_o`` is low only in the one wait state of an access phase that followed no setup
+phase. Writes
 honour the byte strobes, and a write to ``CMD`` needs strobe 0. Unmapped offsets read as zero
 and ignore writes, read-only registers ignore writes without an error, and ``CMD`` reads as
 zero. Reserved bits read as zero.

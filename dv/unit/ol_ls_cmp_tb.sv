@@ -333,6 +333,60 @@ module ol_ls_cmp_tb
     end
   endtask
 
+  task automatic mismatch(input int unsigned group, input bit under_reset);
+    drive_idle();
+    primary.under_reset = under_reset;
+    shadow = flip_bit(shadow, group, int'(rand64() % 64'(group_bits(2'(group)))));
+    step();
+  endtask
+
+  task automatic match(input bit under_reset);
+    drive_idle();
+    primary.under_reset = under_reset;
+    step();
+  endtask
+
+  // A flag opens a window of ignored mismatches that lasts until the first compare under the
+  // new core reset. That compare flags again if it mismatches, so every round flags twice.
+  task automatic test_ignore_window();
+    int unsigned rounds;
+    rounds = 0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      for (int unsigned length = 1; length <= 4; length++) begin
+        // a run of mismatches, then matches and mismatches inside the window
+        repeat (length + 1) mismatch(group, 1'b0);
+        match(1'b0);
+        mismatch(group, 1'b0);
+
+        // an injection inside the window is recorded but does not flag
+        drive_idle();
+        inject = '{
+            valid: 1'b1,
+            group: 2'(group),
+            bit_index: BIT_INDEX_W'(rand64() % 64'(group_bits(2'(group))))
+        };
+        step();
+        inject = '0;
+        match(1'b0);
+        if (inject_mask !== group_mask_t'(1 << group)) fail("injection inside the window");
+
+        // the compare under reset closes the window, or flags and opens a new one
+        if (length % 2 == 0) begin
+          mismatch(group, 1'b1);
+          mismatch(group, 1'b0);
+        end else begin
+          match(1'b1);
+          mismatch(group, 1'b0);
+        end
+        match(1'b1);
+        match(1'b0);
+        rounds++;
+      end
+    end
+    if (flags_seen != 2 * rounds) fail($sformatf("%0d flags in %0d rounds", flags_seen, rounds));
+    if (ignored_seen == 0) fail("no ignored mismatch");
+  endtask
+
   initial begin
     cycle = 0;
     flags_seen = 0;
@@ -357,6 +411,7 @@ module ol_ls_cmp_tb
     case (test_name)
       "random": test_random();
       "inject_walk": test_inject_walk();
+      "ignore_window": test_ignore_window();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -378,6 +378,8 @@ module ol_ls_regs_tb
         decoded = 1'b0;
       end else begin
         if (pslverr !== 1'b0 || prdata !== '0) fail("response outside an access phase");
+        // The only wait state is the decode cycle of an access phase without its setup phase
+        if (pready !== 1'b1) fail("pready low outside an access phase");
         decoded = psel && !penable;
       end
 
