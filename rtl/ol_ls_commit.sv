@@ -121,7 +121,7 @@ module ol_ls_commit
 
   assign owed = 32'(kind_count) + 32'(out_q.valid);
   assign p_ready_o = core_live_i && (32'(count_q) < COMMIT_DEPTH) && !slot_valid_q &&
-      (owed < OUTSTANDING) && !(armed_q && !replay_q.captured);
+      !(armed_q && !replay_q.captured);
   assign accept = p_req_i.valid && p_ready_o;
 
   // An access is held as a device access when its region or its attribute says so, so that one
@@ -202,20 +202,37 @@ module ol_ls_commit
 
   // Output register: loads first, then the queue head. Loads are what the core waits for, and a
   // full queue stops new loads, so the head is never starved for long.
-  logic out_free;
-  logic port_free;
-  logic load_go;
-  logic slot_go;
-  logic head_go;
-  logic pop;
-  logic pop_store;
-  logic pop_barrier;
+  localparam logic [2:0] HEAD_PATIENCE = 3'd4;
 
-  assign out_free    = !out_q.valid || soc_ready_i;
-  assign port_free   = out_free && (owed < OUTSTANDING);
-  assign load_go     = load_new && !new_blocked && port_free;
-  assign slot_go     = slot_valid_q && !slot_blocked && port_free && !flush_i;
-  assign head_go     = head_send && port_free && !load_go && !slot_go;
+  logic       out_free;
+  logic       port_free;
+  logic [2:0] head_lost_q;
+  logic       head_first;
+  logic       load_go;
+  logic       slot_go;
+  logic       head_go;
+  logic       pop;
+  logic       pop_store;
+  logic       pop_barrier;
+
+  assign out_free   = !out_q.valid || soc_ready_i;
+  assign port_free  = out_free && (owed < OUTSTANDING);
+  assign head_first = head_send && (head_lost_q == HEAD_PATIENCE);
+  assign load_go    = load_new && !new_blocked && port_free && !head_first;
+  assign slot_go    = slot_valid_q && !slot_blocked && port_free && !flush_i && !head_first;
+  assign head_go    = head_send && port_free && !load_go && !slot_go;
+
+  // A queue head that loses the port to loads four cycles in a row goes first once, so that a
+  // store behind a stream of loads is still sent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_lost_q <= '0;
+    end else if (clear_i || !head_send || head_go) begin
+      head_lost_q <= '0;
+    end else if (port_free && head_lost_q != HEAD_PATIENCE) begin
+      head_lost_q <= head_lost_q + 1'b1;
+    end
+  end
   assign pop         = head_go || fence_answer;
   assign pop_store   = head_go && (head.kind == ENTRY_STORE);
   assign pop_barrier = pop && ((head.kind != ENTRY_STORE) || head.device);
@@ -304,7 +321,10 @@ module ol_ls_commit
   assign target_store = (released_q < count_q) && (queue_q[target_index].kind == ENTRY_STORE);
   assign target_verified = (released_q < verified_q) || ((released_q == verified_q) && verify_now);
 
-  assign config_error = data_candidate && !u_fence && (stage_u_i.out.data.device != u_region);
+  // A load answered from the replay register is not checked against the regions, which software
+  // may have changed while the block was stopped
+  assign config_error = data_candidate && !u_fence && !answered_q &&
+      (stage_u_i.out.data.device != u_region);
   assign replay_mismatch = data_candidate && held_q;
   assign device_record = record_candidate && replay_q.valid && !(u_flags.device && u_flags.load);
   assign store_unpaired = record_candidate && u_flags.store && !(target_store && target_verified);

@@ -830,7 +830,7 @@ module ol_ls_commit_tb
     record = stage_u.out.retire;
     data_candidate = u_run && req.valid && stage_u.data_ready;
     record_candidate = u_run && record.valid;
-    predicted.config_error = data_candidate && !is_fence(req.kind) &&
+    predicted.config_error = data_candidate && !is_fence(req.kind) && !m_answered &&
         (req.device != is_device(req.addr));
     predicted.replay_mismatch = data_candidate && m_held;
     predicted.device_record = record_candidate && m_replay.valid &&
@@ -1235,7 +1235,6 @@ module ol_ls_commit_tb
 
     // Ready, busy and the replay flag from the model's state
     expect_ready = core_live && (m_queue.size() < COMMIT_DEPTH) && (m_loads.size() == 0) &&
-        ((m_flight.size() + (soc_req.valid ? 1 : 0)) < OUTSTANDING) &&
         !(m_armed && !m_replay.captured);
     if (p_ready !== expect_ready) fail($sformatf("ready %b, expected %b", p_ready, expect_ready));
     expect_busy = (m_flight.size() != 0) || soc_req.valid ||
