@@ -1,10 +1,11 @@
 // Testbench model of one core of the lockstep pair, with its contract checks and a fault injector.
-// Instructions are fetched up to two ahead, executed straight from the fetch buffer, and pass a
-// memory stage that issues data requests and a writeback stage that waits for load and fence
-// responses, from which the retire register and the state words are written. Memory loads issue
-// speculatively, a store waits until no older load or fence is unanswered, and a device access or
-// fence waits until every older instruction has retired. Traps are taken in execute, or in
-// writeback for a load answered with an error, which flushes everything younger.
+// Instructions are fetched up to four ahead, executed straight from the fetch buffer, and pass a
+// memory stage that issues data requests and a four-entry writeback queue whose oldest entry waits
+// for its load or fence response and then writes the retire register and the state words. Memory
+// loads issue speculatively, a store waits until no older load or fence is unanswered, and a
+// device access or fence waits until every older instruction has retired. Traps are taken in
+// execute, or at the head of the writeback queue for a load answered with an error, which flushes
+// everything younger.
 
 `include "ol_assert.svh"
 
@@ -94,7 +95,11 @@ module ol_ls_core
   localparam int unsigned BREAK_REPLAY = 4;
 
   localparam int unsigned STATE_PC_INDEX = 64;
-  localparam int unsigned FAULT_W = 256;
+  localparam int unsigned FAULT_W = 512;
+
+  // Fetches in flight and buffered, and instructions between the memory stage and retirement
+  localparam int unsigned FETCH_DEPTH = 4;
+  localparam int unsigned WB_DEPTH = 4;
 
   typedef logic [DATA_W-1:0] word_t;
   typedef logic [ADDR_W-1:0] addr_t;
@@ -131,20 +136,30 @@ module ol_ls_core
     logic [31:0] seq;
   } tag_t;
 
-  localparam int unsigned FETCH_BUFFER_BITS = 2 * $bits(fetch_entry_t);
+  typedef logic [2:0] count_t;
+  typedef stage_t [WB_DEPTH-1:0] queue_t;
+  typedef tag_t [WB_DEPTH-1:0] queue_tags_t;
+  typedef word_t [WB_DEPTH-1:0] queue_words_t;
+
+  localparam int unsigned FETCH_BUFFER_BITS = FETCH_DEPTH * $bits(fetch_entry_t);
   localparam int unsigned STAGE_BITS = $bits(stage_t);
-  localparam int unsigned FETCH_ADDRESS_BITS = 2 * ADDR_W;
+  localparam int unsigned FETCH_ADDRESS_BITS = FETCH_DEPTH * ADDR_W;
 
   // Helpers
+  // The youngest write of the index wins, and a load's value is ready once it is answered
   function automatic logic [DATA_W:0] forward(input logic [INDEX_W-1:0] index, input stage_t mem,
-                                              input stage_t wb, input logic wb_ready,
-                                              input word_t wb_value, input word_t arch);
+                                              input queue_t queue, input logic [WB_DEPTH-1:0] ready,
+                                              input queue_words_t value, input word_t arch);
     if (mem.valid && mem.write0.valid && mem.write0.index == index)
       return {!(mem.access && mem.kind == KIND_LOAD), mem.write0.data};
     if (mem.valid && mem.write1.valid && mem.write1.index == index) return {1'b1, mem.write1.data};
-    if (wb.valid && wb.write0.valid && wb.write0.index == index)
-      return (wb.access && wb.kind == KIND_LOAD) ? {wb_ready, wb_value} : {1'b1, wb.write0.data};
-    if (wb.valid && wb.write1.valid && wb.write1.index == index) return {1'b1, wb.write1.data};
+    for (int i = WB_DEPTH - 1; i >= 0; i--) begin
+      if (queue[i].valid && queue[i].write0.valid && queue[i].write0.index == index)
+        return (queue[i].access && queue[i].kind == KIND_LOAD) ? {ready[i], value[i]} :
+            {1'b1, queue[i].write0.data};
+      if (queue[i].valid && queue[i].write1.valid && queue[i].write1.index == index)
+        return {1'b1, queue[i].write1.data};
+    end
     return {1'b1, arch};
   endfunction
 
@@ -177,15 +192,19 @@ module ol_ls_core
   logic                   fetch_dead_q;
   addr_t                  fetch_pc_q;
   logic                   fetch_run_q;
-  logic            [ 1:0] fetch_owed_q;
-  logic            [ 1:0] fetch_drop_q;
-  addr_t           [ 1:0] fetch_addr_q;
-  fetch_entry_t    [ 1:0] fetch_buf_q;
-  logic            [ 1:0] fetch_count_q;
+  count_t                 fetch_owed_q;
+  count_t                 fetch_drop_q;
+  addr_t           [FETCH_DEPTH-1:0] fetch_addr_q;
+  fetch_entry_t    [FETCH_DEPTH-1:0] fetch_buf_q;
+  count_t                 fetch_count_q;
 
-  // Memory and writeback
+  // Memory stage, and the writeback queue with its head as wb_q
   stage_t                 mem_q;
   tag_t                   mem_tag_q;
+  queue_t                 wbq_q;
+  queue_tags_t            wbq_tag_q;
+  logic            [WB_DEPTH-1:0] wbq_done_q;
+  rsp_t            [WB_DEPTH-1:0] wbq_rsp_q;
   stage_t                 wb_q;
   tag_t                   wb_tag_q;
   data_req_t              data_req_q;
@@ -193,7 +212,7 @@ module ol_ls_core
   tag_t                   data_tag_q;
   addr_t                  data_pc_q;
   logic                   data_barrier_q;
-  logic            [ 2:0] data_drop_q;
+  count_t                 data_drop_q;
   logic            [31:0] uid_q;
   logic            [31:0] seq_q;
 
@@ -270,29 +289,38 @@ module ol_ls_core
 
   // Memory, writeback and retire
   logic data_accept, mem_accept, mem_done, mem_move, mem_stays;
-  logic data_rsp_dead, data_rsp_live;
+  logic data_rsp_dead, data_rsp_live, rsp_owned;
+  logic [WB_DEPTH-1:0] wbq_waits, wbq_answer_now, wbq_ready;
+  queue_words_t wbq_value;
+  count_t wbq_count;
+  rsp_t wb_rsp;
   logic wb_waits, wb_answer, wb_load, wb_error, wb_flush, wb_move, wb_barrier_done;
   word_t wb_value;
   logic exec_move;
   retire_t record;
-  stage_t mem_d, wb_d;
-  tag_t mem_tag_d, wb_tag_d;
-  logic wb_d_waits, ordered, issue;
+  stage_t mem_d;
+  tag_t mem_tag_d;
+  queue_t wbq_d;
+  queue_tags_t wbq_tag_d;
+  logic [WB_DEPTH-1:0] wbq_done_d;
+  rsp_t [WB_DEPTH-1:0] wbq_rsp_d;
+  count_t wbq_count_d;
+  logic store_blocked, fence_open, ordered, issue;
   data_req_t data_req_d;
   logic data_dead_d;
   tag_t data_tag_d;
   addr_t data_pc_d;
   logic data_barrier_d;
-  logic [2:0] data_drop_d;
+  count_t data_drop_d;
   logic break_store_fire, break_irq_fire, break_early_fire, break_replay_fire;
 
   // Fetch control
   logic redirect, start;
   addr_t redirect_target, next_fetch_pc;
   logic fetch_run_d;
-  logic [1:0] fetch_owed_d, fetch_drop_d, fetch_count_d;
-  addr_t [1:0] fetch_addr_d;
-  fetch_entry_t [1:0] fetch_buf_d;
+  count_t fetch_owed_d, fetch_drop_d, fetch_count_d;
+  addr_t [FETCH_DEPTH-1:0] fetch_addr_d;
+  fetch_entry_t [FETCH_DEPTH-1:0] fetch_buf_d;
   fetch_req_t fetch_req_d;
   logic fetch_dead_d;
   addr_t fetch_pc_d;
@@ -301,32 +329,53 @@ module ol_ls_core
   // Fetch response and the instruction at execute
   always_comb begin
     fetch_accept = fetch_req_q.valid && fetch_ready_i;
-    fetch_rsp_take = fetch_rsp_i.valid && fetch_owed_q != 2'd0;
-    fetch_rsp_dead = fetch_rsp_take && fetch_drop_q != 2'd0;
-    fetch_rsp_live = fetch_rsp_take && fetch_drop_q == 2'd0;
+    fetch_rsp_take = fetch_rsp_i.valid && fetch_owed_q != '0;
+    fetch_rsp_dead = fetch_rsp_take && fetch_drop_q != '0;
+    fetch_rsp_live = fetch_rsp_take && fetch_drop_q == '0;
     fetch_rsp_entry = '{pc: fetch_addr_q[0], word: fetch_rsp_i.data, err: fetch_rsp_i.err};
-    exec_valid = fetch_count_q != 2'd0 || fetch_rsp_live;
-    exec_entry = fetch_count_q != 2'd0 ? fetch_buf_q[0] : fetch_rsp_entry;
+    exec_valid = fetch_count_q != '0 || fetch_rsp_live;
+    exec_entry = fetch_count_q != '0 ? fetch_buf_q[0] : fetch_rsp_entry;
   end
 
-  // Writeback response
+  // Writeback queue. A data response belongs to the oldest entry still waiting, which is the head
+  // unless the head needs none: memory loads behind an older record can be answered before they
+  // reach the head, and keep their answer until then. Fences and device accesses issue only with
+  // the queue empty, so they are always answered at the head.
+  assign wb_q = wbq_q[0];
+  assign wb_tag_q = wbq_tag_q[0];
+
   always_comb begin
     data_accept = data_req_q.valid && data_ready_i;
     mem_accept = data_accept && !data_dead_q;
-    data_rsp_dead = data_rsp_i.valid && data_drop_q != 3'd0;
-    data_rsp_live = data_rsp_i.valid && data_drop_q == 3'd0;
-    wb_waits = wb_q.valid && wb_q.access && wb_q.kind != KIND_STORE;
-    wb_answer = wb_waits && data_rsp_live;
+    data_rsp_dead = data_rsp_i.valid && data_drop_q != '0;
+    data_rsp_live = data_rsp_i.valid && data_drop_q == '0;
+    rsp_owned = 1'b0;
+    wbq_count = count_t'(WB_DEPTH);
+    for (int i = WB_DEPTH - 1; i >= 0; i--) if (!wbq_q[i].valid) wbq_count = count_t'(i);
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wbq_waits[i] = wbq_q[i].valid && wbq_q[i].access && wbq_q[i].kind != KIND_STORE;
+      wbq_answer_now[i] = 1'b0;
+      if (data_rsp_live && !rsp_owned && wbq_waits[i] && !wbq_done_q[i]) begin
+        wbq_answer_now[i] = 1'b1;
+        rsp_owned = 1'b1;
+      end
+      wbq_ready[i] = wbq_done_q[i] || wbq_answer_now[i];
+      wbq_value[i] = load_value(wbq_done_q[i] ? wbq_rsp_q[i].data : data_rsp_i.data,
+                                wbq_q[i].byte_load, wbq_q[i].lane);
+    end
+
+    wb_waits = wbq_waits[0];
+    wb_answer = wb_waits && wbq_ready[0];
+    wb_rsp = wbq_done_q[0] ? wbq_rsp_q[0] : data_rsp_i;
     wb_load = wb_q.access && wb_q.kind == KIND_LOAD;
-    wb_value = load_value(data_rsp_i.data, wb_q.byte_load, wb_q.lane);
-    wb_error = wb_answer && wb_load && data_rsp_i.err;
-    break_irq_fire = rst_ni && break_irq_q && wb_answer && wb_load && wb_q.device &&
-        !data_rsp_i.err;
+    wb_value = wbq_value[0];
+    wb_error = wb_answer && wb_load && wb_rsp.err;
+    break_irq_fire = rst_ni && break_irq_q && wb_answer && wb_load && wb_q.device && !wb_rsp.err;
     wb_flush = wb_error || break_irq_fire;
     wb_barrier_done = wb_answer && wb_q.barrier;
     wb_move = wb_q.valid && (!wb_waits || wb_answer);
     mem_done = mem_q.valid && (!mem_q.access || mem_q.issued || mem_accept);
-    mem_move = mem_done && (!wb_q.valid || wb_move);
+    mem_move = mem_done && (wbq_count < count_t'(WB_DEPTH) || wb_move);
   end
 
   // Decode and execute
@@ -371,13 +420,13 @@ module ol_ls_core
     arch_a = 32'(field_a) < STATE_WORDS ? state_q[field_a] : '0;
     arch_b = 32'(field_b) < STATE_WORDS ? state_q[field_b] : '0;
     arch_c = 32'(field_c) < STATE_WORDS ? state_q[field_c] : '0;
-    src_a = forward(field_a, mem_q, wb_q, wb_answer, wb_value, arch_a);
-    src_b = forward(field_b, mem_q, wb_q, wb_answer, wb_value, arch_b);
-    src_c = forward(field_c, mem_q, wb_q, wb_answer, wb_value, arch_c);
-    src_lo = forward(WORD_ACC_LO, mem_q, wb_q, wb_answer, wb_value, state_q[WORD_ACC_LO]);
-    src_hi = forward(WORD_ACC_HI, mem_q, wb_q, wb_answer, wb_value, state_q[WORD_ACC_HI]);
-    src_epc = forward(WORD_EPC, mem_q, wb_q, wb_answer, wb_value, state_q[WORD_EPC]);
-    src_status = forward(WORD_STATUS, mem_q, wb_q, wb_answer, wb_value, state_q[WORD_STATUS]);
+    src_a = forward(field_a, mem_q, wbq_q, wbq_ready, wbq_value, arch_a);
+    src_b = forward(field_b, mem_q, wbq_q, wbq_ready, wbq_value, arch_b);
+    src_c = forward(field_c, mem_q, wbq_q, wbq_ready, wbq_value, arch_c);
+    src_lo = forward(WORD_ACC_LO, mem_q, wbq_q, wbq_ready, wbq_value, state_q[WORD_ACC_LO]);
+    src_hi = forward(WORD_ACC_HI, mem_q, wbq_q, wbq_ready, wbq_value, state_q[WORD_ACC_HI]);
+    src_epc = forward(WORD_EPC, mem_q, wbq_q, wbq_ready, wbq_value, state_q[WORD_EPC]);
+    src_status = forward(WORD_STATUS, mem_q, wbq_q, wbq_ready, wbq_value, state_q[WORD_STATUS]);
     value_a = src_a[DATA_W-1:0];
     value_b = src_b[DATA_W-1:0];
     value_c = src_c[DATA_W-1:0];
@@ -572,23 +621,56 @@ module ol_ls_core
       mem_d.issued = mem_q.issued || mem_accept;
       mem_tag_d = mem_tag_q;
     end
+
+    // Writeback queue: answers kept, the head leaves, the memory stage joins at the tail
+    wbq_d = wbq_q;
+    wbq_tag_d = wbq_tag_q;
+    wbq_done_d = wbq_done_q | wbq_answer_now;
+    wbq_rsp_d = wbq_rsp_q;
+    for (int i = 0; i < WB_DEPTH; i++) if (wbq_answer_now[i]) wbq_rsp_d[i] = data_rsp_i;
+    wbq_count_d = wbq_count;
     if (wb_flush) begin
-      wb_d = '0;
-      wb_tag_d = wb_tag_q;
-    end else if (mem_move) begin
-      wb_d = mem_q;
-      wb_d.issued = mem_q.issued || mem_accept;
-      wb_tag_d = mem_tag_q;
-    end else if (wb_move) begin
-      wb_d = '0;
-      wb_tag_d = wb_tag_q;
+      wbq_d = '0;
+      wbq_done_d = '0;
+      wbq_count_d = '0;
     end else begin
-      wb_d = wb_q;
-      wb_tag_d = wb_tag_q;
+      if (wb_move) begin
+        for (int i = 0; i < WB_DEPTH - 1; i++) begin
+          wbq_d[i] = wbq_d[i+1];
+          wbq_tag_d[i] = wbq_tag_d[i+1];
+          wbq_done_d[i] = wbq_done_d[i+1];
+          wbq_rsp_d[i] = wbq_rsp_d[i+1];
+        end
+        wbq_d[WB_DEPTH-1] = '0;
+        wbq_done_d[WB_DEPTH-1] = 1'b0;
+        wbq_count_d = wbq_count_d - 3'd1;
+      end
+      if (mem_move) begin
+        for (int i = 0; i < WB_DEPTH; i++) begin
+          if (count_t'(i) == wbq_count_d) begin
+            wbq_d[i] = mem_q;
+            wbq_d[i].issued = mem_q.issued || mem_accept;
+            wbq_tag_d[i] = mem_tag_q;
+            wbq_done_d[i] = 1'b0;
+          end
+        end
+        wbq_count_d = wbq_count_d + 3'd1;
+      end
+    end
+
+    // A store waits for every older load and fence, a memory load for every older fence. A load
+    // answered with an error ahead of the head will still trap, so it holds stores too.
+    store_blocked = 1'b0;
+    fence_open = 1'b0;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      if (wbq_d[i].valid && wbq_d[i].access && wbq_d[i].kind != KIND_STORE &&
+          (!wbq_done_d[i] || wbq_rsp_d[i].err)) begin
+        store_blocked = 1'b1;
+        if (wbq_d[i].kind == KIND_FENCE && !wbq_done_d[i]) fence_open = 1'b1;
+      end
     end
 
     // A request held by a flushed instruction stays until accepted, and its response is dropped
-    wb_d_waits = wb_d.valid && wb_d.access && wb_d.kind != KIND_STORE;
     ordered = 1'b0;
     issue = 1'b0;
     break_early_fire = 1'b0;
@@ -605,15 +687,15 @@ module ol_ls_core
       if (mem_d.valid && mem_d.access && !mem_d.issued) begin
         ordered = mem_d.device || mem_d.kind == KIND_FENCE;
         if (ordered) begin
-          issue = mem_stays && !wb_q.valid;
+          issue = mem_stays && wbq_count == '0;
         end else if (mem_d.kind == KIND_STORE) begin
-          issue = !wb_d_waits;
+          issue = !store_blocked;
           if (!issue && rst_ni && break_early_q) begin
             issue = 1'b1;
             break_early_fire = 1'b1;
           end
         end else begin
-          issue = !(wb_d_waits && wb_d.kind == KIND_FENCE);
+          issue = !fence_open;
         end
       end
       if (issue) begin
@@ -641,6 +723,9 @@ module ol_ls_core
     if (wb_flush && mem_q.valid && mem_q.access && mem_q.kind != KIND_STORE &&
         (mem_q.issued || mem_accept))
       data_drop_d = data_drop_d + 3'd1;
+    for (int i = 1; i < WB_DEPTH; i++)
+      if (wb_flush && wbq_waits[i] && !wbq_done_q[i] && !wbq_answer_now[i])
+        data_drop_d = data_drop_d + 3'd1;
   end
 
   // Fetch control
@@ -669,31 +754,34 @@ module ol_ls_core
     fetch_addr_d  = fetch_addr_q;
     fetch_owed_d  = fetch_owed_q;
     if (fetch_rsp_take) begin
-      fetch_addr_d[0] = fetch_addr_q[1];
-      fetch_owed_d = fetch_owed_q - 2'd1;
+      for (int i = 0; i < FETCH_DEPTH - 1; i++) fetch_addr_d[i] = fetch_addr_q[i+1];
+      fetch_owed_d = fetch_owed_q - 3'd1;
     end
-    if (fetch_accept && fetch_owed_d < 2'd2) begin
-      fetch_addr_d[fetch_owed_d[0]] = fetch_req_q.addr;
-      fetch_owed_d = fetch_owed_d + 2'd1;
+    if (fetch_accept && fetch_owed_d < count_t'(FETCH_DEPTH)) begin
+      for (int i = 0; i < FETCH_DEPTH; i++)
+        if (count_t'(i) == fetch_owed_d) fetch_addr_d[i] = fetch_req_q.addr;
+      fetch_owed_d = fetch_owed_d + 3'd1;
     end
-    fetch_drop_d  = fetch_drop_q - 2'(fetch_rsp_dead) + 2'(fetch_accept && fetch_dead_q);
+    fetch_drop_d  = fetch_drop_q - 3'(fetch_rsp_dead) + 3'(fetch_accept && fetch_dead_q);
     fetch_dead_d  = fetch_dead_q && !fetch_accept;
 
     // Instruction buffer
     fetch_buf_d   = fetch_buf_q;
     fetch_count_d = fetch_count_q;
-    if (exec_move && fetch_count_q != 2'd0) begin
-      fetch_buf_d[0] = fetch_buf_q[1];
-      fetch_count_d  = fetch_count_q - 2'd1;
+    if (exec_move && fetch_count_q != '0) begin
+      for (int i = 0; i < FETCH_DEPTH - 1; i++) fetch_buf_d[i] = fetch_buf_q[i+1];
+      fetch_count_d = fetch_count_q - 3'd1;
     end
-    if (fetch_rsp_live && !(exec_move && fetch_count_q == 2'd0) && fetch_count_d < 2'd2) begin
-      fetch_buf_d[fetch_count_d[0]] = fetch_rsp_entry;
-      fetch_count_d = fetch_count_d + 2'd1;
+    if (fetch_rsp_live && !(exec_move && fetch_count_q == '0) &&
+        fetch_count_d < count_t'(FETCH_DEPTH)) begin
+      for (int i = 0; i < FETCH_DEPTH; i++)
+        if (count_t'(i) == fetch_count_d) fetch_buf_d[i] = fetch_rsp_entry;
+      fetch_count_d = fetch_count_d + 3'd1;
     end
 
     // A redirect drops every fetch in flight, and a held request once it is accepted
     if (redirect) begin
-      fetch_count_d = 2'd0;
+      fetch_count_d = '0;
       fetch_drop_d  = fetch_owed_d;
       fetch_dead_d  = fetch_req_q.valid && !fetch_accept;
     end
@@ -703,7 +791,7 @@ module ol_ls_core
     if (fetch_req_q.valid && !fetch_ready_i) begin
       fetch_req_d = fetch_req_q;
     end else if ((started_q || start) && fetch_run_d && fetch_en_i &&
-                 3'(fetch_owed_d) + 3'(fetch_count_d) < 3'd2) begin
+                 4'(fetch_owed_d) + 4'(fetch_count_d) < 4'(FETCH_DEPTH)) begin
       fetch_req_d  = '{valid: 1'b1, addr: next_fetch_pc};
       fetch_pc_d   = next_fetch_pc + 32'd4;
       fetch_dead_d = 1'b0;
@@ -714,11 +802,12 @@ module ol_ls_core
 
   // Injected flips of pipeline registers and of the fetch PC
   logic [FAULT_W-1:0] pipe_mask;
-  fetch_entry_t [1:0] fetch_buf_n;
-  stage_t mem_n, wb_n;
+  fetch_entry_t [FETCH_DEPTH-1:0] fetch_buf_n;
+  stage_t mem_n;
+  queue_t wbq_n;
   data_req_t data_req_n;
   fetch_req_t fetch_req_n;
-  addr_t [1:0] fetch_addr_n;
+  addr_t [FETCH_DEPTH-1:0] fetch_addr_n;
   addr_t fetch_pc_n;
   word_t state_flip_value;
 
@@ -727,7 +816,8 @@ module ol_ls_core
     fetch_buf_n = fetch_buf_d ^
         (pipe_flip_stage == STAGE_FETCH_BUFFER ? pipe_mask[FETCH_BUFFER_BITS-1:0] : '0);
     mem_n = mem_d ^ (pipe_flip_stage == STAGE_MEMORY ? pipe_mask[STAGE_BITS-1:0] : '0);
-    wb_n = wb_d ^ (pipe_flip_stage == STAGE_WRITEBACK ? pipe_mask[STAGE_BITS-1:0] : '0);
+    wbq_n = wbq_d;
+    wbq_n[0] = wbq_d[0] ^ (pipe_flip_stage == STAGE_WRITEBACK ? pipe_mask[STAGE_BITS-1:0] : '0);
     data_req_n = data_req_d ^
         (pipe_flip_stage == STAGE_DATA_REQUEST ? pipe_mask[DATA_BITS-1:0] : '0);
     fetch_req_n = fetch_req_d ^
@@ -774,8 +864,10 @@ module ol_ls_core
       fetch_count_q <= '0;
       mem_q <= '0;
       mem_tag_q <= '0;
-      wb_q <= '0;
-      wb_tag_q <= '0;
+      wbq_q <= '0;
+      wbq_tag_q <= '0;
+      wbq_done_q <= '0;
+      wbq_rsp_q <= '0;
       data_req_q <= '0;
       data_dead_q <= 1'b0;
       data_tag_q <= '0;
@@ -820,8 +912,10 @@ module ol_ls_core
       fetch_count_q <= fetch_count_d;
       mem_q <= mem_n;
       mem_tag_q <= mem_tag_d;
-      wb_q <= wb_n;
-      wb_tag_q <= wb_tag_d;
+      wbq_q <= wbq_n;
+      wbq_tag_q <= wbq_tag_d;
+      wbq_done_q <= wbq_done_d;
+      wbq_rsp_q <= wbq_rsp_d;
       data_req_q <= data_req_n;
       data_dead_q <= data_dead_d;
       data_tag_q <= data_tag_d;
@@ -1000,8 +1094,8 @@ module ol_ls_core
 
   // Nothing in flight on either port and no instruction in the pipeline
   function automatic bit quiet();
-    return !fetch_req_q.valid && fetch_owed_q == 2'd0 && fetch_count_q == 2'd0 && !mem_q.valid &&
-        !wb_q.valid && !data_req_q.valid && data_drop_q == 3'd0;
+    return !fetch_req_q.valid && fetch_owed_q == '0 && fetch_count_q == '0 && !mem_q.valid &&
+        wbq_count == '0 && !data_req_q.valid && data_drop_q == '0;
   endfunction
 
   // --------------------------------------------------------------------------------------------
@@ -1257,9 +1351,10 @@ module ol_ls_core
   end
 
   // Internal bookkeeping of a core that no injection has touched
-  `OL_ASSERT(a_fetch_buffer_room, !(fetch_rsp_live && fetch_count_q == 2'd2 && !exec_move), clk_i,
+  `OL_ASSERT(a_fetch_buffer_room,
+             !(fetch_rsp_live && fetch_count_q == count_t'(FETCH_DEPTH) && !exec_move), clk_i,
              rst_ni && check_on)
   `OL_ASSERT(a_drop_bounded, fetch_drop_q <= fetch_owed_q, clk_i, rst_ni && check_on)
-  `OL_ASSERT(a_response_owner, !(data_rsp_live && !wb_waits), clk_i, rst_ni && check_on)
+  `OL_ASSERT(a_response_owner, !(data_rsp_live && !rsp_owned), clk_i, rst_ni && check_on)
 
 endmodule

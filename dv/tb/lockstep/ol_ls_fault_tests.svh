@@ -555,6 +555,169 @@ task automatic random_fault_run(string program_name, int faults, int length, int
     tb_fail($sformatf("%0d rollbacks for %0d faults", rollback_pulses, injected));
 endtask
 
+// LS-05: a flip of the primary's fetch PC that lands in region 1, which the program never
+// fetches. The device fetch waits for a verification that the mismatch blocks, and must be
+// discarded with the primary's reset: one rollback, no drain time-out, never sent.
+bit [31:0] fetch_region_base = 32'h0000_4000;
+bit [31:0] fetch_region_mask = 32'hFFFF_C000;
+bit device_fetch_seen = 1'b0;
+
+always @(negedge clk)
+  if (p_rst_n === 1'b1 && p_fetch_req.valid === 1'b1 &&
+      (p_fetch_req.addr & fetch_region_mask) == fetch_region_base)
+    device_fetch_seen = 1'b1;
+
+task automatic fetch_device_fault_run();
+  /*verilator no_inline_task*/
+  int pulses;
+  int hits;
+  soc_timing(1, 2, 1, 3);
+  power_up();
+  load_program("long_loop", test_seed, 600);
+  lenient_retry();
+  cfg_region_enable = 2'b11;
+  cfg_region_base[1] = fetch_region_base;
+  cfg_region_mask[1] = fetch_region_mask;
+  boot();
+  hits = 0;
+  for (int i = 0; i < 40 && hits < 6 && lsm_halted() == 0; i++) begin
+    wait_cycles($urandom_range(50, 200));
+    pulses = rollback_pulses;
+    device_fetch_seen = 1'b0;
+    mute_partner(PRIMARY);
+    u_primary.flip_state(LSM_PC_INDEX, 14);
+    for (int k = 0; k < 40 && rollback_pulses == pulses; k++) @(negedge clk);
+    if (rollback_pulses == pulses) continue;
+    wait_recovered(pulses, 2000);
+    if (!device_fetch_seen) continue;
+    hits++;
+    if (rollback_pulses != pulses + 1)
+      tb_fail($sformatf("%0d rollbacks for a fetch into region 1", rollback_pulses - pulses));
+    // W + 24, and four cycles for every store or answer that may be owed at the flag
+    if (last_fetch_en_rise - last_flag_cycle > STATE_WORDS + 24 + 4 * (COMMIT_DEPTH + OUTSTANDING))
+      tb_fail($sformatf("release %0d cycles after the flag of a fetch into region 1",
+                        last_fetch_en_rise - last_flag_cycle));
+    expect_mode(1, "after a fetch into region 1");
+  end
+  $display("%0d fetches into region 1, each recovered", hits);
+  if (hits < 3) tb_fail("fewer than three flips led the primary to fetch in region 1");
+  foreach (u_soc.fetch_log[i])
+    if ((u_soc.fetch_log[i].addr & fetch_region_mask) == fetch_region_base)
+      tb_fail($sformatf("fetch of 0x%08h in region 1 reached the SoC", u_soc.fetch_log[i].addr));
+  wait_halt();
+  stop_and_check();
+endtask
+
+// LS-11: a released device store held back by the SoC when the block enters FATAL is still sent,
+// exactly once, and START is refused with BUSY until it has been acknowledged
+task automatic fatal_released_store_run();
+  /*verilator no_inline_task*/
+  int devices;
+  int waited;
+  soc_timing(1, 2, 1, 2);
+  power_up();
+  load_program("polling", test_seed);
+  cfg_retry = 4'd0;
+  boot();
+  wait_cycles($urandom_range(30, 150));
+  waited = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+  end while (!(p_data_req.valid === 1'b1 && p_data_ready === 1'b1 &&
+               p_data_req.kind == KIND_STORE && p_data_req.device) && waited < 20_000);
+  u_soc.hold_ready[DATA_PORT] = 1'b1;
+  waited = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+  end while (!(soc_data_req.valid === 1'b1 && soc_data_req.write &&
+               soc_data_req.addr >= 32'h8000_0000) && waited < 200);
+  if (waited >= 200) tb_fail("the device store never reached the SoC port");
+  wait_cycles($urandom_range(0, 4));
+  devices = u_soc.device_log.size();
+  flip_core_output(SHADOW, GROUP_STATUS, 0);
+  expect_fatal(CAUSE_RETRY, "mismatch with RETRY 0 and a released device store held", 5000);
+  if (u_soc.device_log.size() != devices) tb_fail("the held device store left before FATAL");
+  expect_refusal(LS_REG_CMD, CMD_START, REFUSE_BUSY, "START with a released store held");
+  wait_cycles($urandom_range(10, 60));
+  expect_refusal(LS_REG_CMD, CMD_START, REFUSE_BUSY, "START with a released store held");
+  u_soc.hold_ready[DATA_PORT] = 1'b0;
+  wait_not_busy();
+  if (u_soc.device_log.size() != devices + 1 || !u_soc.device_log[devices].write)
+    tb_fail($sformatf("%0d device accesses after FATAL, expected the held store alone",
+                      u_soc.device_log.size() - devices));
+  final_checks(1'b0);
+  start_from_fatal("radar", test_seed + 1);
+  wait_halt();
+  stop_and_check();
+endtask
+
+// LS-12: a verified device load held at the SoC port by back-pressure when a mismatch is flagged
+// stays presented until accepted, its answer fills the replay register, and the re-executed load
+// is answered from there. Stores ahead of the load are let through.
+task automatic device_backpressure_run();
+  /*verilator no_inline_task*/
+  bit [31:0] status;
+  int pulses;
+  int devices;
+  int waited;
+  int replays;
+  bit seen;
+  soc_timing(1, 2, 1, 2);
+  power_up();
+  load_program("polling", test_seed);
+  lenient_retry();
+  boot();
+  replays = 0;
+  for (int round = 0; round < 4; round++) begin
+    wait_cycles($urandom_range(30, 150));
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(p_data_req.valid === 1'b1 && p_data_ready === 1'b1 &&
+                 p_data_req.kind == KIND_LOAD && p_data_req.device) && waited < 20_000);
+    if (waited >= 20_000) break;
+    waited = 0;
+    forever begin
+      u_soc.hold_ready[DATA_PORT] = !(soc_data_req.valid === 1'b1 && soc_data_req.write);
+      @(negedge clk);
+      waited++;
+      if ((soc_data_req.valid === 1'b1 && !soc_data_req.write &&
+           soc_data_req.addr >= 32'h8000_0000 && soc_data_ready !== 1'b1) || waited > 400)
+        break;
+    end
+    u_soc.hold_ready[DATA_PORT] = 1'b1;
+    if (waited > 400) begin
+      tb_fail("the device load never waited at the SoC port");
+      break;
+    end
+    pulses = rollback_pulses;
+    devices = u_soc.device_log.size();
+    flip_core_output(SHADOW, GROUP_STATUS, 0);
+    wait (rollback_pulses != pulses);
+    wait_cycles($urandom_range(2, 20));
+    if (u_soc.device_log.size() != devices || soc_data_req.valid !== 1'b1 || soc_data_req.write)
+      tb_fail("the device load left the SoC port during the drain");
+    u_soc.hold_ready[DATA_PORT] = 1'b0;
+    seen = 1'b0;
+    for (int polls = 0; polls < 100 && !seen; polls++) begin
+      read_status(status);
+      seen = status_replay(status);
+    end
+    if (seen) replays++;
+    wait_recovered(pulses);
+    if (u_soc.device_log.size() != devices + 1)
+      tb_fail($sformatf("%0d device accesses across the rollback, expected 1",
+                        u_soc.device_log.size() - devices));
+  end
+  $display("%0d of 4 rollbacks found the replay register valid", replays);
+  if (replays != 4) tb_fail("a device load answered in the drain did not fill the replay register");
+  wait_halt();
+  stop_and_check();
+endtask
+
 task automatic run_fault_test(string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -570,6 +733,9 @@ task automatic run_fault_test(string name, output bit found);
     "fault_device_replay_primary": device_fault_run(PRIMARY, 1'b1, 5);
     "fault_device_replay_shadow": device_fault_run(SHADOW, 1'b1, 5);
     "fault_replay_mismatch": replay_mismatch_run();
+    "fault_fetch_device": fetch_device_fault_run();
+    "fatal_released_store": fatal_released_store_run();
+    "fault_device_backpressure": device_backpressure_run();
     "fault_drain_primary": nested_fault_run(PRIMARY, 1'b0);
     "fault_drain_shadow": nested_fault_run(SHADOW, 1'b0);
     "fault_restore_primary": nested_fault_run(PRIMARY, 1'b1);

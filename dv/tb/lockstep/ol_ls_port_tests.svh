@@ -92,6 +92,184 @@ task automatic config_error_run(string program_name, bit [1:0] enable, bit [31:0
   expect_no_rollback();
 endtask
 
+// LS-07: a memory load younger than a device store reaches the SoC only after that store. Each
+// memory load of the primary notes how many device stores came before it, and when the load is
+// first presented at the SoC that many must have been accepted there in earlier cycles.
+bit order_watch = 1'b0;
+int p_dev_store_count = 0;
+int soc_dev_store_count = 0;
+int load_needs[$];
+int loads_behind_device = 0;
+bit soc_load_presented = 1'b0;
+
+always @(negedge clk) begin
+  int need;
+  if (order_watch && rst_n === 1'b1) begin
+    if (soc_data_req.valid === 1'b1 && !soc_data_req.write && soc_data_req.addr < 32'h8000_0000 &&
+        !soc_load_presented) begin
+      if (load_needs.size() == 0) begin
+        tb_fail($sformatf("memory load of 0x%08h at the SoC with none from the primary",
+                          soc_data_req.addr));
+      end else begin
+        need = load_needs.pop_front();
+        if (soc_dev_store_count < need)
+          tb_fail($sformatf(
+                  "memory load of 0x%08h at the SoC after %0d device stores, %0d came before it",
+                  soc_data_req.addr, soc_dev_store_count, need));
+      end
+    end
+    soc_load_presented = soc_data_req.valid === 1'b1 && !soc_data_req.write &&
+        soc_data_req.addr < 32'h8000_0000 && soc_data_ready !== 1'b1;
+    if (soc_data_req.valid === 1'b1 && soc_data_ready === 1'b1 && soc_data_req.write &&
+        soc_data_req.addr >= 32'h8000_0000)
+      soc_dev_store_count++;
+    if (p_data_req.valid === 1'b1 && p_data_ready === 1'b1) begin
+      if (p_data_req.kind == KIND_STORE && p_data_req.device) p_dev_store_count++;
+      if (p_data_req.kind == KIND_LOAD && !p_data_req.device) begin
+        load_needs.push_back(p_dev_store_count);
+        if (p_dev_store_count > soc_dev_store_count) loads_behind_device++;
+      end
+    end
+  end
+end
+
+// Trace writes, each followed at once by a memory load of another word
+function automatic void asm_device_store_load(int rounds);
+  /*verilator no_inline_task*/
+  asm_begin();
+  asm_lui(1, 32'h8000_0000);
+  asm_lui(2, 32'h0000_8000);
+  asm_i(ASM_ADDI, 5, 0, rounds);
+  asm_i(ASM_ADDI, 4, 0, 1);
+  asm_i(ASM_SW, 4, 1, 4);
+  asm_i(ASM_LW, 3, 2, 'h40);
+  asm_r(ASM_ADD, 4, 4, 3);
+  asm_i(ASM_SW, 4, 2, 0);
+  asm_i(ASM_ADDI, 5, 5, -1);
+  asm_i(ASM_BNE, 5, 0, -5);
+  asm_i(ASM_SW, 4, 2, 4);
+  asm_r(ASM_HALT, 0, 0, 0);
+  void'(lsm_mem_write(32'h0000_8040, 32'h0001_0203 ^ test_seed));
+  asm_end("device_store_load");
+endfunction
+
+task automatic device_store_order_run();
+  /*verilator no_inline_task*/
+  soc_timing(1, 2, 1, 3, 0, 20);
+  power_up();
+  asm_device_store_load(40);
+  order_watch = 1'b1;
+  boot();
+  wait_halt();
+  stop_and_check();
+  check_load_order();
+  expect_no_rollback();
+  $display("%0d memory loads issued with an older device store not yet at the SoC",
+           loads_behind_device);
+  if (loads_behind_device == 0) tb_fail("no memory load met a device store held in the block");
+endtask
+
+// LS-13: a store's record and a request that fails the configuration check reach stage U in the
+// same cycle. Region 1 covers the loaded word, which the core takes for memory. The load follows
+// the store after 0 to 3 other instructions, one distance per boot, and the distance at which the
+// primary gives the store's record in the cycle of the load's request must leave the store unsent.
+bit [31:0] coincide_base = 32'h0000_9000;
+bit coincide_seen = 1'b0;
+
+always @(negedge clk)
+  if (rst_n === 1'b1 && p_rst_n === 1'b1 && p_retire.valid === 1'b1 && p_retire.flags.store &&
+      p_data_req.valid === 1'b1 && p_data_ready === 1'b1 && p_data_req.kind == KIND_LOAD &&
+      p_data_req.addr[31:12] == coincide_base[31:12])
+    coincide_seen = 1'b1;
+
+function automatic void asm_store_then_load(int gap);
+  /*verilator no_inline_task*/
+  asm_begin();
+  asm_lui(1, 32'h0000_8000);
+  asm_lui(2, coincide_base);
+  asm_i(ASM_ADDI, 3, 0, 77);
+  for (int i = 0; i < 8; i++) asm_i(ASM_ADDI, 6, 6, i + 1);
+  asm_i(ASM_SW, 3, 1, 0);
+  for (int i = 0; i < gap; i++) asm_r(ASM_NOP, 0, 0, 0);
+  asm_i(ASM_LW, 4, 2, 0);
+  asm_i(ASM_SW, 4, 1, 4);
+  asm_r(ASM_HALT, 0, 0, 0);
+  asm_end($sformatf("store_then_load gap %0d", gap));
+endfunction
+
+task automatic config_coincide_run();
+  /*verilator no_inline_task*/
+  int hits;
+  soc_timing(1, 1, 1, 1);
+  power_up();
+  cfg_region_enable = 2'b11;
+  cfg_region_base[1] = coincide_base;
+  cfg_region_mask[1] = 32'hFFFF_F000;
+  hits = 0;
+  for (int gap = 0; gap < 4; gap++) begin
+    if (gap > 0) fresh_state();
+    asm_store_then_load(gap);
+    coincide_seen = 1'b0;
+    boot();
+    expect_fatal(CAUSE_CONFIG, $sformatf("load into region 1, gap %0d", gap), 5000);
+    wait_not_busy();
+    final_checks(1'b0);
+    $display("gap %0d: record and request in one cycle %0d, %0d stores sent", gap, coincide_seen,
+             soc_stores);
+    if (coincide_seen) begin
+      hits++;
+      if (soc_stores != 0) tb_fail("the store was sent although its record met a failed check");
+    end
+    if (soc_accesses_in(coincide_base, 32'hFFFF_F000) != 0)
+      tb_fail("the load into region 1 reached the SoC");
+  end
+  if (hits == 0) tb_fail("no distance put the store's record beside the load's request");
+  expect_no_rollback();
+endtask
+
+// LS-14: a device load in the replay register, its region disabled in STOPPED, then RESUME. The
+// re-executed load is answered from the register and is not checked against the regions.
+task automatic replay_region_off_run();
+  /*verilator no_inline_task*/
+  bit [31:0] status;
+  int devices;
+  longint load_cycle;
+  soc_timing(1, 2, 1, 2);
+  u_soc.slow_latency = 60;
+  power_up();
+  asm_slow_load();
+  boot();
+  wait_soc_device_read();
+  command(CMD_STOP);
+  wait_mode(0, 4000, "STOP with the slow load owed");
+  wait_not_busy();
+  read_status(status);
+  if (!status_replay(status)) tb_fail($sformatf("replay register empty after STOP, STATUS 0x%08h",
+                                                status));
+  devices = u_soc.device_log.size();
+  reg_write(LS_REG_REGION_ENABLE, 32'h0);
+  command(CMD_RESUME);
+  load_cycle = -1;
+  for (int i = 0; i < 20_000 && alarm_fatal === 2'b01 && !cores_asleep(); i++) begin
+    @(negedge clk);
+    if (load_cycle < 0 && p_data_req.valid === 1'b1 && p_data_ready === 1'b1) load_cycle = cycle_now();
+  end
+  if (alarm_fatal !== 2'b01)
+    $display("alarm_fatal_o 10 in cycle %0d, the replayed load accepted from the primary in cycle %0d",
+             cycle_now(), load_cycle);
+  read_status(status);
+  if (status_mode(status) != 1 || status_replay(status)) begin
+    tb_fail($sformatf("after the replayed load: STATUS 0x%08h (mode %s, cause %s)", status,
+                      mode_name(status_mode(status)), cause_name(status_cause(status))));
+    return;
+  end
+  wait_halt();
+  if (u_soc.device_log.size() != devices)
+    tb_fail("the replayed load reached the SoC again");
+  stop_and_check();
+  expect_no_rollback();
+endtask
+
 task automatic run_port_test(string name, output bit found);
   /*verilator no_inline_task*/
   bit [31:0] value;
@@ -148,6 +326,17 @@ task automatic run_port_test(string name, output bit found);
         tb_fail($sformatf("fetch port reached %0d fetches owed, OUTSTANDING is %0d",
                           u_soc.max_in_flight[FETCH_PORT], OUTSTANDING));
     end
+    // LS-08: fetches under heavy back-pressure, and the owed counts never above OUTSTANDING
+    "backpressure_fetch": begin
+      soc_timing(1, 4, 1, 3, 75, 20);
+      run_program("radar", test_seed);
+      $display("owed at most: fetch %0d, data %0d, OUTSTANDING %0d",
+               u_soc.max_in_flight[FETCH_PORT], u_soc.max_in_flight[DATA_PORT], OUTSTANDING);
+      expect_no_rollback();
+    end
+    "device_store_order": device_store_order_run();
+    "config_error_coincide": config_coincide_run();
+    "replay_region_off": replay_region_off_run();
     "outstanding_loads": begin
       soc_timing(1, 1, 24, 30);
       run_program("load_burst", test_seed);

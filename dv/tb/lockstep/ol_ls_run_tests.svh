@@ -59,6 +59,72 @@ function automatic void load_program(string program_name, int unsigned seed, int
            lsp_error_count());
 endfunction
 
+// Short directed programs, written word by word into the model from the boot address. A HALT at
+// the trap vector ends any trap they were not written to take.
+localparam int ASM_NOP = 'h00;
+localparam int ASM_ADD = 'h01;
+localparam int ASM_ADDI = 'h10;
+localparam int ASM_LUI = 'h14;
+localparam int ASM_LW = 'h18;
+localparam int ASM_SW = 'h1A;
+localparam int ASM_BNE = 'h21;
+localparam int ASM_HALT = 'h3F;
+
+int unsigned asm_at = 0;
+
+function automatic void asm_begin();
+  /*verilator no_inline_task*/
+  if (lsm_init(STATE_WORDS, cfg_boot_addr) != LSM_OK) tb_fail("model init failed");
+  asm_at = cfg_boot_addr;
+endfunction
+
+function automatic void asm_r(int op, int a, int b, int c);
+  /*verilator no_inline_task*/
+  void'(lsm_mem_write(asm_at, lsm_enc_r(op, a, b, c)));
+  asm_at += 4;
+endfunction
+
+function automatic void asm_i(int op, int a, int b, int imm14);
+  /*verilator no_inline_task*/
+  void'(lsm_mem_write(asm_at, lsm_enc_i(op, a, b, imm14 & 'h3FFF)));
+  asm_at += 4;
+endfunction
+
+function automatic void asm_lui(int a, int unsigned value);
+  /*verilator no_inline_task*/
+  void'(lsm_mem_write(asm_at, lsm_enc_j(ASM_LUI, a, int'(value >> 12))));
+  asm_at += 4;
+endfunction
+
+function automatic void asm_end(string program_name);
+  /*verilator no_inline_task*/
+  if (asm_at > TRAP_VECTOR && cfg_boot_addr < TRAP_VECTOR)
+    tb_fail($sformatf("program %s runs into the trap vector", program_name));
+  void'(lsm_mem_write(TRAP_VECTOR, lsm_enc_r(ASM_HALT, 0, 0, 0)));
+  for (int i = 0; i < 16384; i++) u_soc.mem[i] = lsm_mem_read(i * 4);
+  u_soc.error_word.delete();
+  model_start(cfg_boot_addr);
+  $display("program %s: %0d code words", program_name, (asm_at - cfg_boot_addr) / 4);
+endfunction
+
+// A device load of the slow target, then a loop of stores that uses its value
+function automatic void asm_slow_load();
+  /*verilator no_inline_task*/
+  asm_begin();
+  asm_lui(1, 32'h8000_0000);
+  asm_lui(6, 32'h0000_8000);
+  asm_i(ASM_LW, 2, 1, 'h10);
+  asm_i(ASM_ADDI, 5, 0, 60);
+  asm_r(ASM_ADD, 3, 3, 2);
+  asm_i(ASM_ADDI, 3, 3, 3);
+  asm_i(ASM_SW, 3, 6, 0);
+  asm_i(ASM_ADDI, 5, 5, -1);
+  asm_i(ASM_BNE, 5, 0, -4);
+  asm_i(ASM_SW, 3, 6, 4);
+  asm_r(ASM_HALT, 0, 0, 0);
+  asm_end("slow_load");
+endfunction
+
 // Configuration and START, then RUN
 task automatic boot();
   /*verilator no_inline_task*/

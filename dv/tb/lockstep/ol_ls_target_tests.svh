@@ -66,6 +66,37 @@ always @(negedge clk) begin
   end
 end
 
+// LS-09: memory loads at the SoC while a released store waits. The j-th store at the SoC is the
+// primary's j-th store record. It may reach the SoC from D + 3 cycles after its record, and is
+// taken as waiting from one cycle later, so that the count of cycles it lost is never too high.
+longint p_store_records[$];
+int soc_writes_seen = 0;
+int load_run = 0;
+int loads_past_released = 0;
+int longest_load_run = 0;
+
+always @(negedge clk) begin
+  bit waiting;
+  longint c;
+  c = cycle_now();
+  if (measure_on && rst_n === 1'b1) begin
+    waiting = soc_writes_seen < p_store_records.size() &&
+        p_store_records[soc_writes_seen] + DELAY + 4 <= c;
+    if (waiting && soc_data_req.valid === 1'b1 && soc_data_ready === 1'b1 && !soc_data_req.write)
+    begin
+      loads_past_released++;
+      load_run++;
+      if (load_run > longest_load_run) longest_load_run = load_run;
+    end else begin
+      load_run = 0;
+    end
+    if (soc_data_req.valid === 1'b1 && soc_data_ready === 1'b1 && soc_data_req.write)
+      soc_writes_seen++;
+    if (p_rst_n === 1'b1 && p_retire.valid === 1'b1 && p_retire.flags.store)
+      p_store_records.push_back(c);
+  end
+end
+
 // Longest run of transfers in consecutive cycles, of stores or loads, optionally while stores
 // are held
 function automatic int primary_streak(bit stores, bit only_held);
@@ -111,7 +142,7 @@ function automatic int soc_streak(bit writes);
 endfunction
 
 // One access per cycle: as long a run at the SoC as the primary gave, and a run of at least 16
-task automatic throughput_run(string program_name, bit stores);
+task automatic throughput_run(string program_name, bit stores, bit starvation = 1'b0);
   /*verilator no_inline_task*/
   int primary;
   int soc;
@@ -134,6 +165,12 @@ task automatic throughput_run(string program_name, bit stores);
     $display("target memory loads while stores are held: %0d in consecutive cycles", held);
     if (held < 4) tb_fail($sformatf("only %0d loads in consecutive cycles while stores were held",
                                     held));
+    $display("target memory loads past a released store: %0d, at most %0d in consecutive cycles",
+             loads_past_released, longest_load_run);
+    if (loads_past_released == 0) tb_fail("no memory load went ahead of a released store");
+    if (starvation && longest_load_run > 4)
+      tb_fail($sformatf("a released store lost %0d cycles in a row to memory loads",
+                        longest_load_run));
   end
   expect_no_rollback();
 endtask
@@ -281,6 +318,7 @@ task automatic run_target_test(string name, output bit found);
   case (name)
     "target_store_throughput": throughput_run("store_burst", 1'b1);
     "target_load_throughput": throughput_run("load_burst", 1'b0);
+    "release_starvation": throughput_run("load_burst", 1'b0, 1'b1);
     "target_latency": latency_run();
     "target_detection": detection_run();
     "target_rollback_time": rollback_time_run();
