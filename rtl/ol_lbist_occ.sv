@@ -535,6 +535,10 @@ module ol_lbist_occ
   end
 
   // Clock tree
+  localparam logic FAST_RESET_EN = 1'b1;
+  localparam logic CUT_RESET_EN = 1'b1;
+  localparam logic DP_RESET_EN = 1'b0;
+
   logic fast_clk;
   logic test_clk;
   logic gate_sel;
@@ -548,7 +552,7 @@ module ol_lbist_occ
   assign dp_en = gate_sel ? scan_en_i : edge_q.dp.active;
 
   ol_clk_gate #(
-      .RESET_EN(1'b1)
+      .RESET_EN(FAST_RESET_EN)
   ) u_fast_gate (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -564,7 +568,7 @@ module ol_lbist_occ
   );
 
   ol_clk_gate #(
-      .RESET_EN(1'b1)
+      .RESET_EN(CUT_RESET_EN)
   ) u_cut_gate (
       .clk_i (test_clk),
       .rst_ni(rst_ni),
@@ -573,7 +577,7 @@ module ol_lbist_occ
   );
 
   ol_clk_gate #(
-      .RESET_EN(1'b0)
+      .RESET_EN(DP_RESET_EN)
   ) u_dp_gate (
       .clk_i (test_clk),
       .rst_ni(rst_ni),
@@ -664,6 +668,23 @@ module ol_lbist_occ
   `OL_ASSERT(a_sel_fast_closed, edge_q.sel |-> !edge_q.fast, clk_i, rst_ni)
   `OL_ASSERT(a_sel_quiet, $changed(edge_q.sel) |-> !$past(edge_q.fast) && (!$past(scan_en_sync)
                           || window_err_q), clk_i, rst_ni)
+
+  // No register puts an edge on a gated clock at the clk_i edge where it changes. The
+  // multiplexer leaves the fast side with the fast gate shut, and turns to the tester with both
+  // gates shut at the edge and for the period after it. The enables follow the tester only from
+  // the next edge on. The reset releases with each enable at the value it forces into its gate.
+  logic gates_shut;
+
+  assign gates_shut = !cut_en && !dp_en;
+
+  `OL_ASSERT(a_switch_no_edge, $changed(edge_q.sel) |-> !$past(edge_q.fast)
+                               && (!edge_q.sel || $past(gates_shut) && gates_shut), clk_i, rst_ni)
+  `OL_ASSERT(a_handover_no_edge, $changed(gate_sel) |-> $past(edge_q.sel) && !$past(edge_q.fast),
+             clk_i, rst_ni)
+  `OL_ASSERT(a_release_no_edge,
+             $rose(rst_ni)
+             |-> edge_q.fast == FAST_RESET_EN && cut_en == CUT_RESET_EN && dp_en == DP_RESET_EN,
+             clk_i, rst_ni)
 
   // Datapath controls
   `OL_ASSERT(a_dp_active, !gate_sel |-> dp_ctrl_o.active == (dp_en && edge_q.fast), clk_i, rst_ni)
