@@ -335,7 +335,9 @@ device fetch waits, and fewer than ``OUTSTANDING`` fetches are owed or waiting t
 the port never owes more than ``OUTSTANDING``.
 
 Added latency: a memory load or fetch of the primary in cycle t is at the SoC in cycle t + 1,
-and a response at the SoC port in cycle t is at the primary in cycle t + 1.
+and a response at the SoC port in cycle t is at the primary in cycle t + 1. A memory load that
+waits in the load slot for one of the reasons above, a released queue head going first among
+them, is later by the time it waits.
 
 Modes and rollback
 ------------------

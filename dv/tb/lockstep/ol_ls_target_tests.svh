@@ -15,6 +15,8 @@ longint p_fetch_rsp_cycles[$];
 bit [31:0] p_fetch_rsp_data[$];
 longint p_load_cycles[$];
 longint soc_load_first[$];
+// The SoC port could take no request in the load's acceptance cycle
+bit p_load_port_full[$];
 longint soc_load_rsp_cycles[$];
 bit [31:0] soc_load_rsp_data[$];
 longint p_load_rsp_cycles[$];
@@ -31,7 +33,13 @@ always @(negedge clk) begin
       p_data_cycles.push_back(c);
       p_data_store.push_back(p_data_req.kind == KIND_STORE);
       p_data_held.push_back(p_stores_accepted > soc_stores);
-      if (p_data_req.kind == KIND_LOAD) p_load_cycles.push_back(c);
+      if (p_data_req.kind == KIND_LOAD) begin
+        p_load_cycles.push_back(c);
+        p_load_port_full.push_back(
+            (u_soc.in_flight[DATA_PORT] + (soc_data_req.valid === 1'b1 ? 1 : 0) +
+             (soc_data_rsp.valid === 1'b1 ? 1 : 0) >= OUTSTANDING) ||
+            (soc_data_req.valid === 1'b1 && soc_data_ready !== 1'b1));
+      end
     end
     if (soc_data_req.valid === 1'b1 && soc_data_ready === 1'b1) begin
       soc_data_cycles.push_back(c);
@@ -187,19 +195,51 @@ function automatic int worst_gap(longint from[$], longint to[$], string what);
   return worst;
 endfunction
 
+// The outgoing gap of the loads that waited for none of the specification's reasons. A load
+// accepted while the SoC port owed OUTSTANDING transactions or was held back waits in the load
+// slot, and so does one behind a released queue head that had lost four cycles in a row.
+function automatic int worst_load_gap(output int passed_over);
+  /*verilator no_inline_task*/
+  int worst;
+  int store_at;
+  bit passed;
+  worst = -1000;
+  passed_over = 0;
+  store_at = 0;
+  if (p_load_cycles.size() != soc_load_first.size())
+    tb_fail($sformatf("load requests: %0d against %0d transfers", p_load_cycles.size(),
+                      soc_load_first.size()));
+  for (int i = 0; i < p_load_cycles.size() && i < soc_load_first.size(); i++) begin
+    passed = 1'b0;
+    for (int k = 0; k < soc_data_cycles.size(); k++)
+      if (soc_data_write[k] && soc_data_cycles[k] > p_load_cycles[i] &&
+          soc_data_cycles[k] < soc_load_first[i])
+        passed = 1'b1;
+    if (i < p_load_port_full.size() && p_load_port_full[i]) passed = 1'b1;
+    if (passed) passed_over++;
+    else if (int'(soc_load_first[i] - p_load_cycles[i]) > worst)
+      worst = int'(soc_load_first[i] - p_load_cycles[i]);
+    if (!passed && soc_load_first[i] - p_load_cycles[i] > 1)
+      $display("load %0d accepted in cycle %0d reached the SoC in cycle %0d", i, p_load_cycles[i],
+               soc_load_first[i]);
+  end
+  return worst;
+endfunction
+
 task automatic latency_run();
   /*verilator no_inline_task*/
   int fetch_out;
   int fetch_back;
   int load_out;
   int load_back;
+  int passed_over;
   soc_timing(1, 3, 1, 3);
   measure_on = 1'b1;
   run_program("load_burst", test_seed);
   measure_on = 1'b0;
   fetch_out = worst_gap(p_fetch_cycles, soc_fetch_first, "fetch requests");
   fetch_back = worst_gap(soc_fetch_rsp_cycles, p_fetch_rsp_cycles, "fetch responses");
-  load_out = worst_gap(p_load_cycles, soc_load_first, "load requests");
+  load_out = worst_load_gap(passed_over);
   load_back = worst_gap(soc_load_rsp_cycles, p_load_rsp_cycles, "load responses");
   for (int i = 0; i < soc_fetch_rsp_data.size() && i < p_fetch_rsp_data.size(); i++)
     if (soc_fetch_rsp_data[i] != p_fetch_rsp_data[i]) begin
@@ -215,6 +255,10 @@ task automatic latency_run();
     end
   $display("target added latency: fetch %0d out and %0d back, memory load %0d out and %0d back",
            fetch_out, fetch_back, load_out, load_back);
+  $display("%0d of %0d loads waited for a full SoC port or a released store that went first",
+           passed_over, p_load_cycles.size());
+  if (passed_over * 2 > p_load_cycles.size())
+    tb_fail("more than half of the loads waited, so the latency was hardly measured");
   if (fetch_out > 1 || fetch_back > 1 || load_out > 1 || load_back > 1)
     tb_fail("an added latency above one cycle");
   expect_no_rollback();
