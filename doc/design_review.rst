@@ -507,3 +507,179 @@ Smaller corrections from the same pass: the interval table holds the actual sign
 external capture window is sized at the fastest ``scan_clk_i`` with up to three cycles for the
 synchronizer, the encoding has 536 usable channel bits, and the channel XOR depth is
 ``log2(32/K)`` levels.
+
+Lockstep block
+--------------
+
+The plan of ``ol_lockstep`` was reviewed once before its RTL was written, by a reviewer who had
+no part in it and read only the requirements and the plan, and found LS-01 to LS-04. The
+interface specification then added decisions of its own (the load slot, the data ready, the
+replay check, the rollback cycles, the refusals), and a second reviewer who had no part in it
+read the requirements, the plan and that specification and found LS-05 to LS-21. Each case was
+fixed in the specification before the RTL of the data port was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - LS-01
+     - A device load to a popping FIFO is sent, an interrupt is then taken at that load and
+       flushes it, and the trap entry's verified record moves the checkpoint past it, so the
+       re-issued load pops the FIFO twice with no fault at all. A store accepted behind a load
+       that returns a bus error is flushed, and the handler's first store record releases it.
+     - high
+     - The contract says when a core may issue stores, device accesses and fences, that an
+       accepted one always retires, and that interrupts are taken only at an instruction that
+       has issued none. The block makes a store record with no unreleased store held, and a
+       first verified record after a device load that is not that load's, fatal.
+     - ``contract_store``, ``contract_device``, ``irq_device_load``, ``bus_errors``, ``random_errors``
+   * - LS-02
+     - A store is accepted, STOP resets the primary and the drain discards the store, while stage
+       U, which only a mismatch closed, verifies the store's record from the compare pipeline and
+       moves the checkpoint past it. RESUME continues after a store that was never written.
+     - high
+     - Stage U acts only in RUN, and every way out of RUN closes it in the same cycle, before
+       anything is discarded.
+     - ``stop_offsets`` (D = 1, 2 and 4, and OUTSTANDING = 1), ``stop_resume_quick``, ``regs_events``
+   * - LS-03
+     - A fetch goes to a target that answers after 400 cycles, a drain times out into FATAL, and
+       START boots at once. The old response arrives in the boot fetch's place and both cores
+       execute it without a mismatch.
+     - high
+     - Both ports count and route what they owe in every mode, and START and RESUME are refused
+       while a port owes anything. After a drain time-out only ``rst_ni`` clears a SoC that never
+       answers.
+     - ``owed_fatal_fetch``, ``owed_fatal_load``, ``owed_fatal_store``, ``owed_stopped_fetch``, ``owed_stopped_load``, ``owed_stopped_store``, ``drain_timeout``, ``fatal_released_store``, the message model
+   * - LS-04
+     - The core writes an instruction word and jumps to it. The store is held for D + 3 cycles,
+       the fetch goes out at once, and both cores execute the old word while the model executes
+       the new one.
+     - medium
+     - The data port takes a fence request, answered once every store ahead of it is sent and
+       acknowledged. The barrier instruction uses it and refetches, and the contract says that
+       code written through the data port is fetched only after a barrier.
+     - ``code_write``, ``fence_acks``
+   * - LS-05
+     - A transient flips the primary's fetch address into a device region. The fetch waits for
+       its verification, which the flag in its own stage U cycle blocks. Counted as owed it
+       holds the drain until the time-out, and not counted it survives the restore and stalls
+       both cores for ever.
+     - high
+     - A waiting device fetch is discarded whenever the primary is reset. It is not owed.
+     - ``fault_fetch_device``, ``fetch_device``
+   * - LS-06
+     - Region 0 is left disabled and the core loads from a popping FIFO with its device
+       attribute set. By the region rule it is a memory load, so it pops the FIFO before its
+       verification raises the configuration error.
+     - medium
+     - A load or store is held as a device access when either the region or the attribute says
+       so. A disagreement is still a configuration error, and the access is never sent.
+     - ``config_error_device``, ``config_error_memory``
+   * - LS-07
+     - A device store to the trace register is held for its record while a younger memory load
+       passes it to the SoC, against the rule that a device access orders everything before it.
+     - medium
+     - A memory load also waits while the queue holds a device store not yet sent.
+     - ``device_store_order``
+   * - LS-08
+     - With ``OUTSTANDING`` = 1 eight held stores are sent to a SoC that acknowledges after ten
+       cycles, or a second fetch is accepted while the first is back-pressured and has nowhere to
+       go.
+     - medium
+     - A transaction is owed from its SoC request register to its answer, a request enters that
+       register only below ``OUTSTANDING``, and a load or fetch that cannot enter waits in a
+       one-entry slot that closes the port's ready.
+     - ``outstanding_data``, ``outstanding_loads``, ``outstanding_fetch``, ``backpressure_fetch``, ``store_burst_full``, each also at OUTSTANDING = 1
+   * - LS-09
+     - Released stores won the SoC port over memory loads, so loads took two cycles and the port
+       stalled while stores were released, against the latency and throughput targets.
+     - medium
+     - A memory load goes first, and a released head that has lost four cycles in a row goes
+       first once.
+     - ``target_load_throughput``, ``target_latency``, ``release_starvation``
+   * - LS-10
+     - Sixteen released stores at ``OUTSTANDING`` = 1 take 32 cycles to drain, so the rollback
+       bound of W + 24 cycles is missed with nothing owed at the flag.
+     - medium
+     - The bound is stated with no released store held at the flag, and each one adds its send
+       and acknowledge.
+     - ``target_rollback_time``, ``fault_released_primary``, ``fault_released_shadow``
+   * - LS-11
+     - A released device store waits at the queue head when a configuration error enters FATAL.
+       Whether it is sent was not stated, and a dropped one leaves the checkpoint past a store
+       that never happened.
+     - medium
+     - Entering FATAL discards only what is not released, released stores are still sent, a
+       queue parity error empties the queue, and START is refused while a released store is
+       held.
+     - ``fatal_released_store``, ``parity_queue``
+   * - LS-12
+     - A verified device load sits in the SoC request register under back-pressure when a
+       mismatch is flagged. Whether it is withdrawn decides whether the replay register fills.
+     - low
+     - A presented SoC request keeps its valid and fields until accepted in every mode.
+     - ``fault_device_backpressure``
+   * - LS-13
+     - The record of an older store and a device load with the wrong attribute reach stage U in
+       one cycle. Verification depended on the absence of the fatal condition that the verified
+       load itself raised.
+     - low
+     - Checks look at checked items (matched, in RUN), and an item is verified only when no check
+       of that cycle failed.
+     - ``config_error_coincide``
+   * - LS-14
+     - A device load is in the replay register, software disables its region in STOPPED and
+       resumes. The load answered from the register then fails the configuration check.
+     - low
+     - A load answered from the replay register is not checked against the regions.
+     - ``replay_region_off``
+   * - LS-15
+     - A fetch is owed to a slow SoC when ``rst_ni`` resets the block alone. The stale response
+       answers the boot fetch.
+     - low
+     - The specification requires the SoC to share ``rst_ni`` and no longer claims that a stale
+       response cannot reach a core.
+     - none, a requirement on the SoC
+   * - LS-16
+     - The mode during STOP's drain and during the restore of START and RESUME was not stated, so
+       a config write or a second STOP there had no stated outcome.
+     - low
+     - Both run in RECOVER.
+     - ``stop_drain``, ``stop_resume_quick``
+   * - LS-17
+     - At D = 4 a mismatch and STOP meet, and INJECT in the third cycle of STOPPED compares the
+       flipped bit against samples from before the reset, so a good comparator fails its test.
+     - low
+     - INJECT is refused with ``BUSY`` until STOPPED has lasted eight cycles.
+     - ``inject_settle``, ``inject_walk``
+   * - LS-18
+     - RESUME after ``rst_ni`` with no START restored undefined checkpoint contents.
+     - low
+     - ``rst_ni`` clears the checkpoint as START does, with good parity.
+     - ``resume_after_reset``
+   * - LS-19
+     - ``alarm_fatal_o`` after START from FATAL was not stated.
+     - low
+     - START sets it back to ``01``.
+     - ``fatal_released_store``, ``drain_short``
+   * - LS-20
+     - ``DRAIN_TIMEOUT`` below the two-cycle drain, and ``PROGRESS`` of zero, had no stated
+       outcome.
+     - low
+     - The drain count starts with the first cycle of reset, so a time-out below 2 ends every
+       drain in FATAL, and a ``PROGRESS`` of zero clears the retry counter at the first verified
+       record. The specification says why ``PROGRESS`` must exceed what a faulty core can retire.
+     - ``drain_short``, ``progress_zero``
+   * - LS-21
+     - CLEAR against a counted event, a write-one-to-clear against a new interrupt, STOP against
+       a fatal condition, and writes to read-only registers had no stated order or outcome.
+     - low
+     - The event wins over CLEAR and over the write-one-to-clear, FATAL wins over STOP,
+       read-only registers ignore writes, ``CMD`` reads as zero, and the checks see the cycle in
+       which ``pready_o`` is high.
+     - ``regs_events``, ``regs_map``, ``regs_refusals``
