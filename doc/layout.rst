@@ -335,3 +335,78 @@ delay, and ``st_smoke`` exercises self-test mode only, so the multiplexer's ``sc
 and the tester pins are not simulated at gate level. The equivalence check runs with
 ``control_rule: off``, so glitches on clocks and resets are not looked for there. Timing covers
 the slow and fast corners alone, and no IR drop was analysed.
+
+Lockstep layout
+---------------
+
+The third layout is ``ol_lockstep`` as a whole, at its defaults (``DELAY`` 2, ``STATE_WORDS`` 64,
+``COMMIT_DEPTH`` 8, ``OUTSTANDING`` 4 and ``IRQS`` 8). It has no macro, because the checkpoint,
+the delay lines and the store queue are all built from flops. Synthesis reads ``rtl/ol_lockstep.f``
+as it is, since the block places no PDK cell, and ``syn/ol_lockstep.sdc``, the same SDC as
+``make lockstep-synth``.
+
+The block has a single clock. ``clk_i`` runs at 64 MHz (15.625 ns) and also clocks both cores, the
+SoC ports and APB, so every port is timed against it. The SDC sorts the ports into a core side
+(the ``p_`` and ``s_`` ports) and a SoC side (``rst_ni``, both SoC ports, ``irq_i``, APB, ``irq_o``
+and the alarms), so that the two can be given different budgets. Today both give the logic outside
+the block 30% of the period as the maximum delay and take 0 as the minimum delay, as for the other
+blocks. There is no timing exception. ``rst_ni`` reaches only the reset synchronizer, and we time
+its release like any other SoC input, which is stricter than the synchronizer needs.
+
+The settings are in ``syn/pnr_lockstep/config.mk``. The die is 1,000 um by 1,000 um with the core
+20 um inside it, for the platform's power ring, and the power grid is the platform's own.
+Placement density is 0.60, hold is repaired with a margin of 0.2 ns, and only fill cells are
+used, as for the other two layouts.
+
+``make lockstep-pnr`` runs the same five steps as ``make lbist-pnr``, and ``make pnr`` runs it
+last. Its outputs go to ``build/lockstep-pnr``.
+
+1. Synthesis of ``ol_lockstep`` at the slow corner.
+2. Placement and routing from that netlist under OpenROAD-flow-scripts, with
+   ``syn/pnr/signoff.tcl`` writing the figures after the final report.
+3. The pass check ``syn/pnr/check.py`` with ``syn/pnr_lockstep/check_settings.json``, which lists
+   ``clk_i`` alone, no crossing and no accepted port gap.
+4. An equivalence check of the routed netlist against the RTL of ``rtl/ol_lockstep.f``, with
+   ``clk_i`` as the only clock. With one clock, the checker's guard against glitches on the clock
+   and the resets stays on.
+5. The synthesized netlist in the top-level testbench, behind the shell
+   ``syn/ol_lockstep_gate.sv``, and the reset check ``syn/ol_lockstep_reset_tb.sv``. The test is
+   ``fault_held_primary`` at d2w64c8 with seed 31, which flips a bit of the primary's retire record
+   six times while its stores are held, so the run holds six rollbacks as well as the boot.
+
+The layout is built from the RTL's defaults, so the netlist test runs the layout's own netlist,
+and ``LOCKSTEP_GATE_CONFIG``, ``LOCKSTEP_GATE_OUTSTANDING`` and ``LOCKSTEP_GATE_IRQS`` in the
+Makefile must name those defaults. The testbench tests that force registers inside the block by
+name (the parity tests) cannot be built against the netlist, so they must stay out of the build
+when ``OL_GATE_DELAY`` is defined.
+
+The reset check starts the netlist from unknown register values, with both cores' outputs held
+at zero and both SoC ports ready. It holds ``rst_ni`` low for 16 cycles of ``clk_i``, and in the
+last of them every control output must have its value in reset from the specification. From the
+last cycle of reset on, for 400 cycles, these outputs must be known in both phases of ``clk_i``:
+``p_rst_no`` and ``s_rst_no``, the fetch enables, the restore valids, the readies, the response
+valids, both SoC request valids, the interrupt lines to the cores, ``irq_o``, both alarms,
+``pready_o`` and ``pslverr_o``. START is written over APB about 20 cycles after the release of
+``rst_ni``, so that the restore and the release of the cores also run from the unknown state, and
+both cores must be released within the check.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Criterion
+   * - Clock
+     - ``clk_i`` at 64 MHz (15.625 ns)
+   * - Setup and hold
+     - no negative slack at the slow and fast corners
+   * - Port constraints
+     - a minimum and a maximum delay on every port, and no unconstrained endpoint
+   * - Routing
+     - every signal net routed, no violation left by the router's DRC
+   * - Equivalence
+     - routed netlist proven equal to the RTL
+   * - Netlist simulation
+     - the test passes, and no control output is unknown after reset
