@@ -343,6 +343,10 @@ task automatic ckpt_parity_run(bit pc);
   wait_cycles($urandom_range(200, 800));
   command(CMD_STOP);
   wait_mode(0, 4000, "STOP");
+`ifdef OL_GATE_DELAY
+  // A netlist has no named checkpoint flops to corrupt
+  tb_fail("the parity tests need the RTL");
+`else
   if (pc) begin
 `ifdef VERILATOR
     // A force of pc_q reads there as a second, blocking driver of the flop
@@ -359,6 +363,7 @@ task automatic ckpt_parity_run(bit pc);
     #1ns;
     release u_dut.u_ckpt.word_q[5];
   end
+`endif
   command(CMD_RESUME);
   expect_fatal(CAUSE_CKPT_PARITY, "checkpoint parity", 2000);
 endtask
@@ -388,6 +393,7 @@ endtask
 // The queue's entries by constant index, as force needs
 logic [COMMIT_DEPTH-1:0] queue_flip = '0;
 
+`ifndef OL_GATE_DELAY
 for (genvar entry = 0; entry < COMMIT_DEPTH; entry++) begin : g_queue_flip
   logic [127:0] value;
   always @(posedge queue_flip[entry]) begin
@@ -396,9 +402,13 @@ for (genvar entry = 0; entry < COMMIT_DEPTH; entry++) begin : g_queue_flip
     #1ps release u_dut.u_commit.queue_q[entry];
   end
 end
+`endif
 
 task automatic flip_queue_entry(int index);
   /*verilator no_inline_task*/
+`ifdef OL_GATE_DELAY
+  tb_fail("the parity tests need the RTL");
+`endif
   queue_flip[index] = 1'b1;
   #2ps queue_flip[index] = 1'b0;
 endtask
@@ -424,6 +434,8 @@ task automatic replay_parity_run();
 `ifdef VERILATOR
   // As for pc_q, a force of replay_q reads there as a second driver of the flop
   tb_fail("the replay parity test needs the simulator");
+`elsif OL_GATE_DELAY
+  tb_fail("the parity tests need the RTL");
 `else
   parity_value = 128'(u_dut.u_commit.replay_q) ^ 128'h2;
   force u_dut.u_commit.replay_q = parity_value;
