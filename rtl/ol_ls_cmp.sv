@@ -121,16 +121,17 @@ module ol_ls_cmp
       first_pc_q    <= '0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
-      if (first_clear_i) begin
-        first_valid_q <= 1'b0;
-        first_mask_q  <= '0;
-        first_cycle_q <= '0;
-        first_pc_q    <= '0;
-      end else if (first_capture_i) begin
+      // A capture in the cycle of a CLEAR is kept, as every event that meets a CLEAR is
+      if (first_capture_i) begin
         first_valid_q <= 1'b1;
         first_mask_q  <= mask_q;
         first_cycle_q <= cycle_q;
         first_pc_q    <= ckpt_pc_i;
+      end else if (first_clear_i) begin
+        first_valid_q <= 1'b0;
+        first_mask_q  <= '0;
+        first_cycle_q <= '0;
+        first_pc_q    <= '0;
       end
     end
   end

@@ -164,16 +164,16 @@ module ol_ls_cmp_tb
     bit          skip;
     raw = compare(primary, shadow, inject);
 
-    if (first_clear) begin
-      model_first_valid = 1'b0;
-      model_first_mask = '0;
-      model_first_cycle = '0;
-      model_first_pc = '0;
-    end else if (first_capture) begin
+    if (first_capture) begin
       model_first_valid = 1'b1;
       model_first_mask = model_mask;
       model_first_cycle = model_cycle;
       model_first_pc = ckpt_pc;
+    end else if (first_clear) begin
+      model_first_valid = 1'b0;
+      model_first_mask = '0;
+      model_first_cycle = '0;
+      model_first_pc = '0;
     end
     if (inject.valid) begin
       model_inject_mask = raw;
