@@ -1,0 +1,3 @@
+// Formal checker of the lockstep comparator, bound into the simulation
+
+bind ol_ls_cmp ol_ls_cmp_check u_formal_check (.*);
