@@ -173,8 +173,10 @@ module ol_ls_ckpt_tb
   // write of the entry removes it
   task automatic plant(input int unsigned entry);
     logic [DATA_W:0] bad;
+    int unsigned     flipped;
     bad = {^model_read(entry), model_read(entry)};
-    bad[int'(rand64()%64'(DATA_W+1))] ^= 1'b1;
+    flipped = int'(rand64() % 64'(DATA_W + 1));
+    bad[flipped] ^= 1'b1;
     case (entry)
       0: force u_dut.word_q[0] = bad;
       STATE_WORDS - 1: force u_dut.word_q[STATE_WORDS-1] = bad;

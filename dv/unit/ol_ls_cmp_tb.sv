@@ -133,6 +133,7 @@ module ol_ls_cmp_tb
   sample_t                      model_stage_u;
 
   task automatic model_reset();
+    /*verilator no_inline_task*/
     model_mask = '0;
     model_flag = 1'b0;
     model_ignore = 1'b0;
@@ -160,6 +161,7 @@ module ol_ls_cmp_tb
   endfunction
 
   task automatic model_step();
+    /*verilator no_inline_task*/
     group_mask_t raw;
     bit          skip;
     raw = compare(primary, shadow, inject);
@@ -189,6 +191,7 @@ module ol_ls_cmp_tb
   endtask
 
   task automatic check_outputs();
+    /*verilator no_inline_task*/
     if (flag !== model_flag) fail($sformatf("flag %b, expected %b", flag, model_flag));
     if (mask !== model_mask) fail($sformatf("mask %b, expected %b", mask, model_mask));
     if (stage_u !== model_stage_u) fail("stage U sample differs");
@@ -219,6 +222,7 @@ module ol_ls_cmp_tb
   sample_t line_model[$];
 
   task automatic step();
+    /*verilator no_inline_task*/
     @(posedge clk);
     line_model.push_back(line_in);
     if (rst_n) begin
@@ -242,6 +246,7 @@ module ol_ls_cmp_tb
   endfunction
 
   task automatic drive_idle();
+    /*verilator no_inline_task*/
     primary = random_sample();
     primary.under_reset = 1'b0;
     shadow = primary.out;
@@ -253,6 +258,7 @@ module ol_ls_cmp_tb
 
   // Random traffic, mostly matching, with mismatches, core resets, injections and captures
   task automatic test_random();
+    /*verilator no_inline_task*/
     int unsigned reset_left;
     reset_left = 0;
     for (int unsigned i = 0; i < RANDOM_CYCLES; i++) begin
@@ -284,6 +290,7 @@ module ol_ls_cmp_tb
   endtask
 
   task automatic cancel_named(input int unsigned group, input int unsigned index);
+    /*verilator no_inline_task*/
     drive_idle();
     primary.under_reset = 1'b1;
     case (group)
@@ -303,6 +310,7 @@ module ol_ls_cmp_tb
   // Every bit of every group, alone on equal sides. A flip placed in the shadow by hand at the
   // same bit cancels the injection, which checks the bit numbering.
   task automatic test_inject_walk();
+    /*verilator no_inline_task*/
     for (int unsigned group = 0; group < GROUPS; group++) begin
       for (int unsigned index = 0; index < group_bits(2'(group)); index++) begin
         for (int unsigned cancel = 0; cancel < 2; cancel++) begin
@@ -334,6 +342,7 @@ module ol_ls_cmp_tb
   endtask
 
   task automatic mismatch(input int unsigned group, input bit under_reset);
+    /*verilator no_inline_task*/
     drive_idle();
     primary.under_reset = under_reset;
     shadow = flip_bit(shadow, group, int'(rand64() % 64'(group_bits(2'(group)))));
@@ -341,6 +350,7 @@ module ol_ls_cmp_tb
   endtask
 
   task automatic match(input bit under_reset);
+    /*verilator no_inline_task*/
     drive_idle();
     primary.under_reset = under_reset;
     step();
@@ -349,6 +359,7 @@ module ol_ls_cmp_tb
   // A flag opens a window of ignored mismatches that lasts until the first compare under the
   // new core reset. That compare flags again if it mismatches, so every round flags twice.
   task automatic test_ignore_window();
+    /*verilator no_inline_task*/
     int unsigned rounds;
     rounds = 0;
     for (int unsigned group = 0; group < GROUPS; group++) begin

@@ -139,6 +139,7 @@ module ol_ls_ctrl_tb
   end
 
   task automatic fill_checkpoint();
+    /*verilator no_inline_task*/
     for (int word = 0; word < STATE_WORDS; word++) ckpt_words[word] = DATA_W'(rand64());
     ckpt_pc = DATA_W'(rand64());
   endtask
@@ -351,6 +352,7 @@ module ol_ls_ctrl_tb
 
   // Checks of the combinational outputs before the edge and of the flops after it
   task automatic check_comb(input plan_t p);
+    /*verilator no_inline_task*/
     bit expect_run;
     expect_run = (m.mode == MODE_RUN) && !flag && !cmd.stop;
     if (u_run !== expect_run) fail($sformatf("u_run %b, expected %b", u_run, expect_run));
@@ -368,6 +370,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic check_regs();
+    /*verilator no_inline_task*/
     if (mode !== m.mode) fail($sformatf("mode %s, expected %s", mode.name(), m.mode.name()));
     if (cause !== m.cause) fail($sformatf("cause %s, expected %s", cause.name(), m.cause.name()));
     if (core_rst_n !== m.rst_n)
@@ -434,6 +437,7 @@ module ol_ls_ctrl_tb
   longint      longest_rollback;
 
   task automatic watch_rollback(input plan_t p);
+    /*verilator no_inline_task*/
     if (p.rollback) begin
       timing = 1;
       timing_busy = fetch_busy || data_busy;
@@ -458,6 +462,7 @@ module ol_ls_ctrl_tb
 
   // One cycle with the inputs as driven
   task automatic step();
+    /*verilator no_inline_task*/
     plan_t p;
     @(negedge clk);
     p = decide(m);
@@ -479,6 +484,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic idle();
+    /*verilator no_inline_task*/
     cmd = '0;
     flag = 1'b0;
     fatal_stim = '0;
@@ -488,6 +494,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic apply_reset(input int unsigned cycles);
+    /*verilator no_inline_task*/
     rst_n = 1'b0;
     m = model_reset_state();
     timing = 0;
@@ -529,6 +536,7 @@ module ol_ls_ctrl_tb
   endfunction
 
   task automatic wait_mode(input mode_e target, input int unsigned limit, input string what);
+    /*verilator no_inline_task*/
     for (int unsigned waited = 0; mode != target; waited++) begin
       if (waited == limit)
         fail($sformatf("%s: no %s after %0d cycles", what, target.name(), limit));
@@ -573,6 +581,7 @@ module ol_ls_ctrl_tb
   int unsigned idle_left;
 
   task automatic random_cycle(input profile_t profile);
+    /*verilator no_inline_task*/
     idle();
     if (busy_left != 0) begin
       busy_left--;
@@ -619,6 +628,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic run_random(input int unsigned cycles, input bit resets);
+    /*verilator no_inline_task*/
     profile_t profile;
     for (int unsigned index = 0; index < cycles; index++) begin
       if (index % SEGMENT_CYCLES == 0) profile = random_profile(resets);
@@ -633,6 +643,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic check_tally(input string names[$]);
+    /*verilator no_inline_task*/
     foreach (names[index]) begin
       if (!seen.exists(names[index])) fail($sformatf("never seen: %s", names[index]));
     end
@@ -643,6 +654,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic test_random();
+    /*verilator no_inline_task*/
     run_random(RANDOM_CYCLES, 1'b0);
     check_tally('{"start from STOPPED", "start from FATAL", "resume", "FATAL from MODE_STOPPED",
                 "FATAL from MODE_RUN", "FATAL from MODE_RECOVER", "cause CAUSE_RETRY",
@@ -654,12 +666,14 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic test_reset_traffic();
+    /*verilator no_inline_task*/
     run_random(RESET_TRAFFIC_CYCLES, 1'b1);
     check_tally('{"reset under traffic", "release", "rollback in RUN", "FATAL from MODE_RUN"});
   endtask
 
   // Directed cases, each checked by the model and by the rule it shows
   task automatic boot();
+    /*verilator no_inline_task*/
     idle();
     cmd.start = 1'b1;
     step();
@@ -668,6 +682,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic directed_rollback();
+    /*verilator no_inline_task*/
     restore_t writes [$];
     int       cycles;
     repeat (5) step();
@@ -703,6 +718,7 @@ module ol_ls_ctrl_tb
 
   // A second flag and a STOP in the drain, then a STOP alone in RUN
   task automatic directed_drain_events();
+    /*verilator no_inline_task*/
     flag = 1'b1;
     #(DRIVE_DELAY);
     if (first_capture !== 1'b1) fail("first flag after the release not captured");
@@ -732,6 +748,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic directed_flag_stop();
+    /*verilator no_inline_task*/
     bit restored;
     restored = 0;
     flag = 1'b1;
@@ -748,6 +765,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic directed_stop_in_restore();
+    /*verilator no_inline_task*/
     for (
         int offset = 0;
         offset <= LAST_STEP;
@@ -772,6 +790,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic directed_retry();
+    /*verilator no_inline_task*/
     cfg.retry_limit = 4'd2;
     cfg.progress = 16'd4;
     cmd.start = 1'b1;
@@ -811,6 +830,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic directed_fatal_causes();
+    /*verilator no_inline_task*/
     cause_e causes[7] = '{
         CAUSE_DEVICE_RECORD,
         CAUSE_STORE_UNPAIRED,
@@ -852,6 +872,7 @@ module ol_ls_ctrl_tb
 
   // A drain that lasts DRAIN_TIMEOUT cycles ends FATAL, so a setting below 2 ends every drain
   task automatic rollback_with_timeout(input int timeout, input bit busy, output int drained);
+    /*verilator no_inline_task*/
     idle();
     cfg.drain_timeout = TIMEOUT_W'(timeout);
     cfg.retry_limit = 4'd5;
@@ -873,6 +894,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic directed_drain_timeout();
+    /*verilator no_inline_task*/
     int drained;
     rollback_with_timeout(6, 1'b1, drained);
     if (mode != MODE_FATAL || cause != CAUSE_DRAIN_TIMEOUT || drained != 6) begin
@@ -898,6 +920,7 @@ module ol_ls_ctrl_tb
   endtask
 
   task automatic test_directed();
+    /*verilator no_inline_task*/
     cfg = random_cfg();
     cfg.retry_limit = 4'd8;
     cfg.drain_timeout = TIMEOUT_RESET;
