@@ -1252,3 +1252,212 @@ targets.
 Every output flip ended with one rollback. The 1,517 faults without one (703 state words, 812
 pipeline bits and two flips of the fetch PC) never reached a compared output, as the
 testbench's own compare confirms.
+
+Proofs
+------
+
+Six SymbiYosys jobs in ``dv/formal`` prove the comparator, the recovery controller and the data
+port at small sizes, and ``make formal`` runs them with the jobs of the other blocks. Each
+checker states its properties on the unit's ports, with helper registers where a property needs
+history, and writes each of them again as concurrent SVA for the simulator. The checkers are
+bound into every run of the block's testbench (``ol_ls_cmp_bind.sv``, ``ol_ls_ctrl_bind.sv`` and
+``ol_ls_commit_bind.sv``). The harness module at the end of each checker file drives the unit,
+holds the assumptions and adds the invariants on the unit's registers that the induction needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Size
+     - Properties
+     - Method
+   * - ``ol_ls_cmp``
+     - full widths
+     - A mismatch is flagged one cycle after a compare cycle in which a group differs, exactly
+       when that cycle is compared. After a flagged cycle the compare cycles are ignored up to
+       the first one whose primary sample has ``under_reset`` set, which is compared again. The
+       mask names the groups that differ, and the stage U sample is the primary's sample of the
+       same compare cycle. An injection gives its result one cycle later with the mask of its
+       own cycle, which is exactly the chosen group when the cores agree (the checker turns the
+       chosen bit over in its own way). The first mismatch record changes only on a capture or a
+       clear, and a capture takes the mask, the cycle count from reset and the checkpoint PC.
+     - k-induction, depth 6
+   * - ``ol_ls_cmp_clear``
+     - as ``ol_ls_cmp``
+     - the same, and a capture in the cycle of CLEAR is set after the clear
+     - k-induction, depth 6, fails on the current RTL (below)
+   * - ``ol_ls_ctrl``
+     - W = 16, every configuration value
+     - ``u_run_o`` is high exactly in RUN without a flag or STOP, and RUN is left with it closed
+       unless a fatal condition ends it. Fetch is enabled in exactly the cycles of RUN, and RUN
+       starts at least W + 3 cycles after the last cycle of core reset. Restore writes come only
+       in RECOVER with the core out of reset and fetch disabled: words 0 to W - 1 and then the
+       PC, each once and in order, each with the checkpoint entry read in the cycle before, and
+       fetch is enabled in the cycle after the PC. A rollback whose ports are idle from the 21st
+       cycle after its flag enables fetch by cycle W + 24. A flag with fewer than ``RETRY``
+       rollbacks since START or since ``PROGRESS`` records rolls back unless another fatal
+       condition comes with it, a flag at the limit enters FATAL with cause ``RETRY``, and
+       nothing else gives that cause. The cause is non-zero exactly in FATAL and kept there.
+       ``alarm_fatal_o`` is ``01`` or ``10``, and ``10`` exactly in FATAL. ``alarm_rollback_o``
+       pulses only after a flag below the limit. The core is held in reset in STOPPED and
+       FATAL, is reset in the cycle after a flag or STOP in RUN or RECOVER, and leaves reset only
+       after two cycles in it with both ports idle in the last one.
+     - k-induction, depth 6
+   * - ``ol_ls_ctrl_cover``
+     - as ``ol_ls_ctrl``
+     - the bound met exactly (fetch enabled in cycle W + 24 after a port busy up to cycle 20), a
+       release after two rollbacks, FATAL at a retry limit of two
+     - cover, depth 45
+   * - ``ol_ls_commit``
+     - ``COMMIT_DEPTH`` 4, ``OUTSTANDING`` 2, D = 1, addresses of 4 bits, data of 16 bits with
+       two byte enables
+     - Against a model of the specification's queue, memory loads and owed transactions: a
+       store enters the SoC request register only from the head of the queue, released, with
+       its own address, byte enables and data. A device load enters only from the head,
+       verified, and leaves the queue, so it is sent once per verification. Memory loads go in
+       program order, with no fence or device access and no overlapping store held. Every held
+       request and memory load finds room, so nothing is dropped. A fence is answered (no error,
+       data zero) only as the oldest held request, verified, with every store sent before it
+       acknowledged and the request register empty. A SoC load response reaches the primary in
+       the next cycle unless it is in reset, and a store acknowledge with an error is reported
+       with that store's address. Any other response to the primary is a fence answer or the
+       replay answer. The SoC never owes more than ``OUTSTANDING``, a request waits unchanged
+       for its ready, and ``busy_o`` is high exactly while something is owed or a released
+       store is held.
+     - k-induction, depth 6
+   * - ``ol_ls_commit_cover``
+     - as ``ol_ls_commit``
+     - a store, a device load and a fence leaving the queue, a load passing a held store,
+       ``OUTSTANDING`` transactions owed, a flush keeping a released store, a replayed load
+       answered
+     - cover, depth 20
+
+The comparator's harness gives injections only with a bit inside the group's width, as the
+registers refuse the others, and a capture only with a flag, as the controller does.
+
+The controller's harness gives one command at a time, changes the configuration only after a
+cycle in STOPPED or FATAL, and applies a record only while ``u_run_o`` is high with no fatal
+condition, as the top does. Flags, fatal conditions, the busy inputs and the checkpoint data are
+free. The rollback bound needs no assumption on the ports, because it is stated for the
+rollbacks whose ports are idle from the 21st cycle after the flag. From then on the drain waits
+only for its two reset cycles and the restore takes W + 3 cycles, which is where W + 24 comes
+from. A STOP ends the count, since that rollback ends in STOPPED.
+
+The data port's harness stands in for the top, the controller and the primary. The job narrows
+the package's address and data widths, and the harness refuses to elaborate if that did not
+take. We assume:
+
+- one region configuration for the whole trace,
+- stage U sees the primary's request and ready three cycles late and opens only after three
+  cycles out of reset, and a cycle with stage U closed after that, or a fatal condition in stage
+  U, puts the primary into reset in the next cycle (a flag, STOP or FATAL),
+- the primary leaves reset after at least two cycles in it with nothing owed, and after a fatal
+  condition only once START's clear has come, which it does in reset with nothing owed,
+- requests come only out of reset and wait unchanged until accepted,
+- the first request after a release with the replay register valid is that load again, since
+  the re-execution is deterministic and the interrupt lines are held low,
+- a record with the store flag finds its store verified, by the store's own sample at the
+  latest, and after a device load's sample the next record is that load's, with the device and
+  load flags, at least three cycles after the primary got the response (while the replay
+  register is valid every record is that load's).
+
+The SoC's ready and responses are free, and a response with nothing taken is dropped by the
+port and by the model alike. The model holds what the specification says the port holds, and
+its checks look at the SoC request register one cycle after the port decides, so its head may
+still hold the entry that the port sent in the cycle before.
+
+``ol_ls_cmp_clear`` fails on the current comparator in three cycles: a mismatch is flagged with
+``first_capture_i`` and ``first_clear_i`` both high, and the next cycle shows an empty record,
+because the comparator lets the clear win. The specification counts or sets an event in the
+cycle of CLEAR after the clear, as the registers do for the counters and ``BUS_ERROR``.
+
+Each proof was also run against planted RTL changes, and none of them passed: an ignore window
+that never closes, an injection in the wrong group or bit, a record with the wrong cycle or
+captured on every flag, one extra drain cycle, a drain that ignores the data port, the PC
+written one step early, one rollback too many, stage U left open by STOP, an alarm pair of
+``11`` in RECOVER, a store sent before its release, a fence answered with a transaction owed,
+device-load responses kept from the primary, one transaction over ``OUTSTANDING``, a load sent
+past a held fence, and a response taken with nothing owed. With all three checkers bound, the
+242 runs of the block's testbench in ``dv/tests/lockstep_tests.list`` passed with no checker
+failure. The six jobs take 2 s to 35 s each on eight cores.
+
+Coverage
+--------
+
+``make coverage`` measures the lockstep block with runs of its own, in the same target as
+``ol_mbist`` and the logic BIST (see "Coverage" in the verification document). The runner takes
+it as a third suite: the list ``dv/coverage/lockstep_coverage.list``, ``rtl/ol_lockstep.f``, the
+top-level testbench ``tb_lockstep`` built with ``-GDELAY``, ``-GSTATE_WORDS`` and
+``-GCOMMIT_DEPTH`` from a configuration written ``DELAYxSTATE_WORDSxCOMMIT_DEPTH`` (``2x64x8`` is
+``d2w64c8``), the unit testbenches of ``dv/unit`` and the reference model and program builders
+in C. The unit testbenches start from values drawn from the seed, as those of ``ol_mbist`` do.
+
+We build the top-level testbench at ``2x64x8`` alone. The parameters change widths, depths and
+loop bounds, and builds at ``1x16x4`` and ``4x64x16`` gave Verilator the same lines and branches.
+The only point that depends on them is the cover point ``c_index_ignored`` of ``ol_ls_ckpt``,
+which exists below 64 state words (see below). The testbench's own files carry no coverage points
+(``dv/coverage/ol_coverage.vlt``). With their points left in, the top-level runs took three times
+as long.
+
+The list holds 22 runs. Seventeen are top-level tests with the seed of their ``d2w64c8`` line in
+``dv/tests/lockstep_tests.list``, and five are unit tests of the controller, the register file,
+the data port and the checkpoint. They were chosen from every passing ``d2w64c8`` run of the test
+list and every unit test as a small set that gives every line, branch and cover point that all of
+them give, and each line of the list says what it adds. The unit runs add what no top-level run
+gives: eight cover points of the controller, among them a fatal condition in STOPPED and STOP in
+the drain and in the restore, the ``REPLAY_PARITY`` arm of its cause encoder, an ``IRQ_STATUS``
+write in the cycle of a new event, a stray answer at the data port and a record that writes one
+index twice.
+
+The tests ``parity_ckpt_pc`` and ``parity_replay`` run only in the simulator (under Verilator
+they stop with a failure) and are left out. The ``REPLAY_PARITY`` path is reached by the
+controller's unit testbench and by the data port's ``replay_parity`` test, which ``all`` runs.
+
+No line of the lockstep block is excluded in ``dv/coverage/exclusions.tsv``. Every file reaches
+100% of its lines and branches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``ol_lockstep.sv``
+     - 7/7
+     - 6/6
+   * - ``ol_ls_ckpt.sv``
+     - 28/28
+     - 12/12
+   * - ``ol_ls_cmp.sv``
+     - 8/8
+     - 10/10
+   * - ``ol_ls_commit.sv``
+     - 114/114
+     - 46/46
+   * - ``ol_ls_ctrl.sv``
+     - 85/85
+     - 22/22
+   * - ``ol_ls_delay.sv``
+     - 5/5
+     - 2/2
+   * - ``ol_ls_fetch.sv``
+     - 35/35
+     - 10/10
+   * - ``ol_ls_regs.sv``
+     - 159/159
+     - 48/48
+
+All 57 cover points of the ``2x64x8`` build were hit. The register file's ``c_refusal`` counts
+as one point over its generate loop, so ``regs_refusals`` checks every code on its own.
+``c_index_ignored`` of ``ol_ls_ckpt`` stands only in builds below 64 state words and counts a
+verified record that writes an index at or above W. The testbench core treats such a register
+field as an illegal instruction, and a write by one core alone is a mismatch and never
+verified, so no top-level test reaches it. A checkpoint unit test at ``STATE_WORDS`` 16 with
+write indexes over the whole field would.
+
+The suite adds one top-level and four unit-testbench builds, which run beside the ``ol_mbist``
+builds, and 22 runs of one to six seconds. Run alone on eight cores it took 177 s, of which
+172 s was the build of the controller's unit testbench. Its tasks are inlined into one function
+of about 90,000 lines, and the other builds took 31 s to 59 s. The whole ``make coverage``
+passed in 24 min with 90 runs and 176 cover points, on a machine shared with other jobs, where
+the build of ``tb`` at ``NUM_MEMS`` 16 took 22 min.
