@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each line is a missed target, a proof that is not decided, a failing test or a weakness found by
-a test, a probe or by reasoning, with its reason, for both blocks. A feature of the
-specification that is not built would be listed here too, and release 1.1 has none.
+a test, a probe or by reasoning, with its reason, for all three blocks. A feature of the
+specification that is not built would be listed here too, and release 1.2 has none.
 
 Missed targets
 --------------
@@ -190,6 +190,48 @@ Weaknesses of the logic BIST
      - ``dv/tb/ol_tb_lbist_node.sv`` connects one ``ol_lbist`` with its CUT and SoC models in
        the same lines as ``dv/tb/lbist/tb_lbist.sv``, as the ``ol_mbist`` node does with its
        testbench. ``tb_lbist.sv`` could use the node instead.
+
+Weaknesses of the lockstep block
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - A core that issues a store before an older load's error is not caught in general
+     - The contract forbids it, and the testbench core checks it on its own pins
+       (``break_contract(3)``). The block sees it only when the handler that the load error
+       enters makes no store of its own, through ``STORE_UNPAIRED``. When the handler stores,
+       its first store record releases the flushed store, as LS-01 of the design review shows,
+       so no fatal cause can be given for it.
+   * - Full data-port rate needs a deep enough queue
+     - With a one-cycle SoC, one access per cycle needs ``COMMIT_DEPTH`` of ``DELAY`` + 4 or
+       more, since a store is held from its acceptance until its record leaves stage U. The
+       defaults meet this. At ``DELAY`` = 1 with a queue of 4 the port stalls on long bursts of
+       stores, which the throughput tests do not measure.
+   * - The load latency figure leaves out loads that wait for a stated reason
+     - A memory load that waits in the load slot, because the SoC port owes ``OUTSTANDING``
+       transactions or is held back, or because a released queue head that had lost four cycles
+       in a row goes first, reaches the SoC later than one cycle after its acceptance.
+       ``target_latency`` counts and prints those loads and measures the others, and fails if
+       more than half of them waited.
+   * - The shared end checks follow the primary's records before their verification
+     - The testbench steps the reference model on the primary's retire records. After a fault
+       that ends in FATAL or STOPPED, a primary record that was never verified can make the
+       model count a device access that the SoC never saw. The fault campaigns correct for it
+       in their own checkpoint check, while the directed tests that end in FATAL after a fault
+       use the shared checks, which have not shown it in their runs.
+   * - The checkpoint's parity check closes stage U in the same cycle
+     - A fatal condition blocks the stage U actions of its own cycle, and the checkpoint's parity
+       error during a restore read is one of them, so the path runs from the controller's
+       restore step through the read multiplexer and the parity tree into every checkpoint
+       write enable. ``make lockstep-synth`` estimates it at +0.28 ns at the defaults. Stage U
+       never acts during a restore, so the parity error could be registered first, at the cost
+       of a cycle in its fatal cause.
+   * - The pipeline model of the data port is near its time limit on a loaded machine
+     - ``ol_ls_pipe`` explored 259,983 states in about 90 s on its own and 136 s with eight
+       other jobs running, against the limit of 300 s of ``make model``.
 
 Undecided proofs
 ----------------
