@@ -2,12 +2,17 @@
 """Apply each enabled mutant to a copy of the RTL and run its test.
 
 A mutant is killed when its test fails, the testbench watchdog included. A
-wall-clock time-out is no kill. A row whose test is `eqy` is instead proved
-equivalent to the unchanged unit by eqy, with assertions left out as in synthesis. The run fails if a row survives without a
-waiver or a `known` mark, if a row cannot be run (its line is gone, it does not
-build or its run timed out), or if more than two rows are waived. A `known` row
-is a survivor listed in the known issues, reported apart. A row that cannot be
-run must leave the table.
+wall-clock time-out is no kill. A row whose test is `eqy` or `miter` is instead
+proved equivalent to the unchanged unit, both read from the RTL file list as
+synthesis reads them, so assertion code leaves both. `eqy` runs eqy on the two.
+`miter` builds a miter of the two with shared inputs, asserts that every output
+is equal, holds rst_ni low in the first cycle and proves it unbounded with sby
+(abc pdr after lcorr). Only a PASS counts, and a failed, undecided or timed-out
+proof fails the row. The run fails if a row survives without a waiver or a
+`known` mark, if a row cannot be run (its line is gone, it does not build or
+its run timed out), or if more than two rows are waived. A `known` row is a
+survivor listed in the known issues, reported apart. A row that cannot be run
+must leave the table.
 The test runner's command line follows `--`. One table holds the rows of both
 blocks, and --select picks the rows of one block by their unit's name.
 """
@@ -22,8 +27,55 @@ import sys
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 MAX_WAIVED = 2
-# A row whose test column holds this is proved equivalent to the design instead of run.
+# Rows whose test column holds one of these are proved equivalent to the design instead of run
 EQUIVALENCE = "eqy"
+MITER = "miter"
+PROOFS = (EQUIVALENCE, MITER)
+MITER_TIMEOUT = 600
+
+# Miter of the unit and its mutated copy. Each copy is flattened and renamed so that both fit
+# one design, and the miter's inputs are left open in the wrapper, where they become its ports.
+# Every register with an asynchronous reset is given its reset value as its initial value. The
+# reset of the first cycle loads that value anyway, so nothing observable changes, but lcorr
+# can then merge the registers that the two copies hold in common. pdr alone times out on a
+# unit the size of ol_march.
+MITER_JOB = """[options]
+mode prove
+multiclock on
+timeout {timeout}
+
+[engines]
+abc lcorr; pdr
+
+[script]
+read_slang -F {gold} --top {unit}
+flatten
+sim -resetn rst_ni -n 1 -w {unit}
+rename {unit} gold
+design -stash gold
+read_slang -F {gate} --top {unit}
+flatten
+sim -resetn rst_ni -n 1 -w {unit}
+rename {unit} gate
+design -copy-from gold -as gold gold
+miter -equiv -flatten -make_assert gold gate miter
+read_verilog -formal {reset}
+hierarchy -top miter_reset
+proc
+flatten
+setundef -undriven -undef -expose
+prep -top miter_reset
+"""
+
+# Both copies start from reset
+MITER_RESET = """module miter_reset;
+  wire rst_ni;
+
+  miter miter (.in_rst_ni(rst_ni));
+
+  always @* if ($initstate) assume (!rst_ni);
+endmodule
+"""
 
 
 def read_words(path):
@@ -84,17 +136,12 @@ def run_test(runner, rtl_list, test, out, log_path):
                               stdin=subprocess.DEVNULL).returncode
 
 
-def prove_equivalent(row, rtl_list, work):
-    # The unit of the row and its copy with the mutant, read as synthesis reads them, so
-    # assertion code leaves both sides
-    gold = os.path.dirname(os.path.abspath(row["file"]))
-    gate = os.path.dirname(rtl_list)
-    unit = os.path.basename(row["file"])
-    top = os.path.splitext(unit)[0]
+def prove_equivalent(row, gold_list, gate_list, work):
+    # read_slang defines SYNTHESIS, so assertion code leaves both sides
     sides = []
-    for side, folder in (("gold", gold), ("gate", gate)):
-        sides.append(f"[{side}]\nread_slang -I {folder} {folder}/ol_pkg.sv {folder}/{unit} "
-                     f"--top {top}\nprep -top {top}\n")
+    for side, rtl_list in (("gold", gold_list), ("gate", gate_list)):
+        sides.append(f"[{side}]\nread_slang -F {os.path.abspath(rtl_list)} --top {row['unit']}\n"
+                     f"prep -top {row['unit']}\n")
     job = os.path.join(work, "equiv.eqy")
     with open(job, "w") as handle:
         handle.write("\n".join(sides) + "\n[strategy sat]\nuse sat\ndepth 2\n")
@@ -104,13 +151,34 @@ def prove_equivalent(row, rtl_list, work):
     return "equivalent" if code == 0 else "not proved equivalent"
 
 
+def prove_miter(row, gold_list, gate_list, work):
+    reset = os.path.abspath(os.path.join(work, "miter_reset.v"))
+    with open(reset, "w") as handle:
+        handle.write(MITER_RESET)
+    job = os.path.join(work, "miter.sby")
+    with open(job, "w") as handle:
+        handle.write(MITER_JOB.format(timeout=MITER_TIMEOUT, unit=row["unit"], reset=reset,
+                                      gold=os.path.abspath(gold_list),
+                                      gate=os.path.abspath(gate_list)))
+    log_path = os.path.join(work, "miter.log")
+    with open(log_path, "w") as log:
+        subprocess.run(["sby", "-f", "-d", os.path.join(work, "miter"), job], stdout=log,
+                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    with open(log_path, errors="replace") as log:
+        found = re.findall(r"DONE \((\w+)", log.read())
+    status = found[-1] if found else "no result"
+    return "equivalent" if status == "PASS" else f"not proved equivalent, sby {status}"
+
+
 def judge(row, args, runner):
     work = os.path.join(args.out, row["id"])
     rtl_list = mutate(row, args.rtl, args.out)
     if rtl_list is None:
         return "line gone"
     if row["test"] == EQUIVALENCE:
-        return prove_equivalent(row, rtl_list, work)
+        return prove_equivalent(row, args.rtl, rtl_list, work)
+    if row["test"] == MITER:
+        return prove_miter(row, args.rtl, rtl_list, work)
     log_path = os.path.join(work, "test.log")
     code = run_test(runner, rtl_list, row["test"], os.path.join(work, "test"), log_path)
     if code == 1:
@@ -156,7 +224,7 @@ def main():
         print(f"mutants: {len(rows) - len(enabled)} rows not run, their units are not yet in "
               f"{args.units}: {' '.join(waiting)}")
     for row in enabled:
-        if row["test"] not in tests and row["test"] != EQUIVALENCE:
+        if row["test"] not in tests and row["test"] not in PROOFS:
             errors.append(f"mutant {row['id']}: test `{row['test']}` is not in {args.tests}"
                           " as a run that is not a known issue")
     if errors:
@@ -168,7 +236,7 @@ def main():
 
     # The tests must pass on the unchanged RTL, or a failure would not show a kill.
     os.makedirs(args.out, exist_ok=True)
-    baseline = sorted({row["test"] for row in enabled} - {EQUIVALENCE})
+    baseline = sorted({row["test"] for row in enabled} - set(PROOFS))
     with futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         codes = pool.map(lambda test: run_test(runner, args.rtl, test,
                                                os.path.join(args.out, "base", test),
