@@ -1351,16 +1351,19 @@ clock edge and the assertions fire on random state. The runs go in parallel, one
 run passes as it does in the simulator, by its ``TEST PASSED`` line and no error.
 
 The list holds the unit-testbench tests of the test list but ``bira_entry_zero`` and the three
-``soft_walk_writes`` runs, sixteen top-level tests at ``NUM_MEMS`` 16 and the four chain tests,
+``soft_walk_writes`` runs, nine top-level tests at ``NUM_MEMS`` 16 and two chain tests,
 each with the seed of its first line in ``dv/tests/tests.list``. The top-level
 tests were picked to reach every block of the design: the March engine and its faults,
 microcode, registers over APB and JTAG, resets, the fuse load, BIRA, in-field runs with soft
 repair, software repair and the soak test. The chain tests add the TAP in BYPASS and IDCODE
 with four instances on one chain. The one-memory build is left out. Its RTL is the same code at
-a smaller size, and a second top-level build would add its whole build time. A second block of the list holds
-the directed corner tests (``tap_state_walk`` to ``fifo_pop_gaps`` in the table of tests)
-and seven short tests that reach the meeting of APB and TAP accesses, a full fail FIFO, software
-repair paths and an in-field member skipped for its weight (``infield_group_budget``).
+a smaller size, and a second top-level build would add its whole build time. A second block of
+the list holds the directed corner tests (``tap_state_walk`` to ``fifo_pop_gaps`` in the table
+of tests, but ``infield_walk_aborts``) and seven short tests that reach the meeting of APB and
+TAP accesses, a full fail FIFO, software repair paths and an in-field member skipped for its
+weight (``infield_group_budget``). Ten long runs whose lines, branches and cover points the
+other runs of the list all reach were taken out of it, and its header names them. They still
+run in the test list.
 
 The logic BIST is measured in the same target with runs of its own. The runner takes it as a
 second suite, given after ``--suite`` with its list ``dv/coverage/lbist_coverage.list``, its RTL
@@ -1698,10 +1701,11 @@ be limited to some units and to the lines changed since a commit, for example::
 
 ``make mutants`` applies each row of a unit listed in ``dv/mutants/units_enabled`` to a copy
 of ``rtl/`` under ``build/mutants`` and runs the row's test in every configuration that the
-test list gives it. First it runs every named test on the unchanged RTL, and stops if one of
-them fails. A row is killed when its test fails by its own check, an assertion (the bound
-formal checkers included) or the testbench's cycle watchdog. A row that survives without a
-waiver fails the target. So does a row that cannot be judged: its line is gone, the copy does
+test list gives it. Every line of that test runs, so a row names the shortest test that we have
+seen kill it, which need not be the test it was first judged with. First it runs every named
+test on the unchanged RTL, and stops if one of them fails. A row is killed when its test fails
+by its own check, an assertion (the bound formal checkers included) or the testbench's cycle
+watchdog. A row that survives without a waiver fails the target. So does a row that cannot be judged: its line is gone, the copy does
 not build, or the runner's wall-clock time-out ended the test. Such a row leaves the table. A
 line that moved is found by its text if that text is unique in the file, and otherwise its line
 number must be updated. At most two rows may be waived, each with its reason in the status
@@ -1713,12 +1717,22 @@ mutated copy as synthesis reads them, so the assertion code leaves both, and eqy
 two equivalent. Row 37 changes only a term of a window assertion, so no test can catch it and it
 is proved this way instead.
 
+A row whose test column says ``miter`` is not simulated either. The script reads the unit and
+its mutated copy from the block's file list as synthesis reads them and joins them in a miter,
+where both share every input and an assertion requires every output to be equal.
+``rst_ni`` is held low in the first cycle, so both start from reset, and SymbiYosys must prove
+the assertion unbounded (``abc lcorr`` then ``pdr``) within 600 s. Only a pass counts, and a counterexample, an
+undecided proof or the time limit fails the row. Rows 10 and 36 change only code that feeds
+assertions, so their proofs show that the unit's logic is untouched. Row 86 holds because the
+skid register of ``ol_ls_fetch`` is loaded only while its output register is full.
+
 Results
 ~~~~~~~
 
 The rows below were judged by ``make mutants``, on the whole table before the soft-repair
 changes merged and on subsets of rows afterwards, with the test time-out raised to 1500 s on
-the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
+the loaded machine. Rows 10 and 36 were waived with their reasons until the miter route
+proved both equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -1737,10 +1751,14 @@ the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
    * - Row 37
      - proved equivalent by eqy (102 partitions)
    * - Row 36
-     - waived as equivalent. eqy had proved 664 of about 4,000 partitions of ``ol_bira`` when it
-       was stopped, and a run with every partition merged into one did not finish in 900 s. The
-       loop only feeds the slice invariants, and both of its results stay the same for every
-       table state (see below), so ``bira_entry_zero`` survives it as expected
+     - waived as equivalent at first. eqy had proved 664 of about 4,000 partitions of
+       ``ol_bira`` when it was stopped, and a run with every partition merged into one did not
+       finish in 900 s. The loop only feeds the slice invariants, and both of its results stay
+       the same for every table state (see below), so ``bira_entry_zero`` survives it as
+       expected
+   * - Rows 10 and 36
+     - proved equivalent by the miter route (111 s and 311 s on the loaded machine), so neither
+       is waived any longer
    * - Row 34
      - killed by ``rst_first_cycle`` at both configurations, in a run with ``ol_online`` added to
        a copy of the units list. It had survived ``rst_first_cycle`` before that test read
@@ -1757,6 +1775,10 @@ the loaded machine. Row 36 is waived with its reason in the table, as row 10 is.
        start, where the chain can return any bits
    * - Rows 2, 6, 11, 13, 20, 23, 27 and 33, after the two-stage fit, the collar's elaboration
        checks, the geometry lookup and the repair image change moved their lines
+     - all killed
+   * - Rows 5, 6, 7, 8, 11, 13, 14, 15, 16, 17, 20, 23, 25, 27, 28, 29, 31, 32 and 33, each
+       against the shorter test that now stands in its test column, to cut the time of
+       ``make mutants`` (the tests they had before also kill them)
      - all killed
 
 Rows 9, 12 and 34 then left the table, because their lines are gone: the scheduler's and the
