@@ -81,3 +81,60 @@ PC. With nothing owed, the fetch enable rises about W + 5 cycles after the flag,
 W + 24 cycles of the specification. The shadow sees the same reset, restore and fetch enable
 ``D`` cycles later through ``u_shadow_in``, so its state matches the primary's at every
 compare cycle after the ignore window.
+
+Data port
+---------
+
+``ol_ls_commit`` keeps its queue as a ring of ``COMMIT_DEPTH`` entries with a head and a tail
+pointer. Verification and release always move from the head in program order, so instead of a
+flag per entry we keep two counts from the head: entries verified and stores released. The
+release of a store record targets the entry just after the released ones, and if that entry is
+not a verified store the record is ``STORE_UNPAIRED``. That is a little stricter than the
+specification's wording (a device load or fence in that place also counts), but under the core
+contract the two never differ, and it keeps the released stores at the front. A flush then only
+has to cut the tail back to the released stores.
+
+Memory loads never enter the queue. A load goes straight into the SoC request register when
+nothing stops it, or into the one-entry load slot, which remembers which queue entries it
+overlapped when it arrived. A counter of the device accesses and fences in the queue holds every
+younger load back, which covers both the unsent device loads and the unanswered fences of the
+specification and the device stores that the review added (LS-07). The request register takes,
+in this order, a load from the port or the slot, then the queue head, except that a head that
+has lost four cycles in a row goes first. A small FIFO of transaction kinds beside the request
+register routes the in-order SoC answers, and the same count gives the owed transactions that
+``OUTSTANDING`` bounds.
+
+The replay register is a packed struct with its own parity bit. ``armed_q`` is set while the
+primary is held with the register valid, and the first request after the release is compared
+against it. An equal request is answered at once from the register and marked
+``answered_q``, so that its verification in stage U is not taken for a queue entry's. A
+different one is marked ``held_q`` and raises ``REPLAY_MISMATCH`` when it is checked.
+
+At a one-cycle SoC, one store per cycle needs ``COMMIT_DEPTH`` of at least ``DELAY`` + 4
+entries, because each store waits from its acceptance until its record has passed stage U.
+
+Fetch port
+----------
+
+``ol_ls_fetch`` is a request register with a skid register behind it, so its ready comes from
+flops. A fetch into a device region is kept in a waiting flag rather than sent, and a count of
+accepted but unverified fetches tells when it has been verified. The port accepts nothing while
+it waits, so the count reaching zero means that the device fetch itself was verified.
+
+Controller
+----------
+
+``ol_ls_ctrl`` steps through DRAIN, RESTORE and release inside RECOVER with one phase register
+and one step counter, which also indexes the restore reads. START and RESUME spend one cycle in
+DRAIN first, so that START's checkpoint clear has landed before the first read. The retry
+counter is compared with ``>=``, so a limit lowered in STOPPED cannot let it wrap.
+
+Timing
+------
+
+Every path is flop to flop inside the block except the stage U gate. A fatal condition closes
+stage U in its own cycle, so the checkpoint's parity check on a restore read, the data port's
+checks of the stage U sample and the top's gate sit in one cycle with the checkpoint's write
+enables. Synthesis puts this path near the top of its list at both sizes, with about a quarter
+of a nanosecond left in its layout estimate. The core's data request reaches the queue through
+the region compare and the entry's parity tree in the same cycle, which comes next.
