@@ -17,6 +17,12 @@ No target of ``ol_lbist`` is missed either. Every file of the logic BIST was mea
 lines and 94.9% of branches or more, and all 35 of its cover points were hit (see the logic BIST
 verification document, section "Coverage").
 
+No target of ``ol_lockstep`` is missed. Its throughput, latency, detection and rollback-time
+tests, both fault campaigns, its synthesis at two sizes and its layout met their figures, and
+``make coverage`` measured every one of its files at 100% of lines and branches with every cover
+point of the measured build hit (see the README, section "Measured results of ol_lockstep", and
+the lockstep verification document).
+
 Weaknesses
 ----------
 
@@ -222,6 +228,18 @@ Weaknesses of the lockstep block
        model count a device access that the SoC never saw. The fault campaigns correct for it
        in their own checkpoint check, while the directed tests that end in FATAL after a fault
        use the shared checks, which have not shown it in their runs.
+   * - One cover point of the checkpoint is not reached
+     - ``c_index_ignored`` of ``ol_ls_ckpt`` exists only below 64 state words and needs a
+       verified record that writes an index at or above W. The testbench core takes such a
+       register field as an illegal instruction, and a write by one core alone is a mismatch
+       and never verified, so no top-level test reaches it. The coverage runs build the block at
+       64 state words, where the point does not exist. A checkpoint unit test at 16 state words
+       with write indexes over the whole field would reach it.
+   * - Two lockstep tests misjudge under Verilator
+     - ``target_detection`` compares rings of samples that another negative-edge block writes
+       in the same time step, and ``fault_restore_primary`` and ``fault_restore_shadow`` miss the
+       restarted rollback on some seeds. All three pass in the simulator, which ``make test``
+       uses, and stay out of the coverage runs.
    * - The checkpoint's parity check closes stage U in the same cycle
      - A fatal condition blocks the stage U actions of its own cycle, and the checkpoint's parity
        error during a restore read is one of them, so the path runs from the controller's
