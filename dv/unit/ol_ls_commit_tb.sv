@@ -193,7 +193,6 @@ module ol_ls_commit_tb
   endfunction
 
   task automatic soc_accept(input soc_req_t req);
-    /*verilator no_inline_task*/
     soc_answer_t answer;
     answer.rsp = soc_access(req);
     answer.due = cycle + longint'(pick(soc_latency_min, soc_latency_max));
@@ -309,7 +308,6 @@ module ol_ls_commit_tb
   endfunction
 
   task automatic generate_program(input int unsigned length);
-    /*verilator no_inline_task*/
     if (length + 1 > PROGRAM_MAX) fail("program too long");
     for (int unsigned i = 0; i < length; i++) prog[i] = random_instr();
     prog[length] = plain_instr();
@@ -318,7 +316,6 @@ module ol_ls_commit_tb
 
   // Values a sequential execution gives, from the SoC as it is at START
   task automatic plan_program();
-    /*verilator no_inline_task*/
     logic [DATA_W-1:0] image[MEM_WORDS];
     int unsigned reads;
     int unsigned writes;
@@ -381,7 +378,6 @@ module ol_ls_commit_tb
   int unsigned core_checked;
 
   task automatic core_reset();
-    /*verilator no_inline_task*/
     core_on = 1'b0;
     held = 1'b0;
     held_ignore = 1'b0;
@@ -390,7 +386,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic core_release(input int unsigned from);
-    /*verilator no_inline_task*/
     core_reset();
     core_on = 1'b1;
     tampered = 1'b0;
@@ -429,7 +424,6 @@ module ol_ls_commit_tb
   endfunction
 
   task automatic present(input int unsigned index);
-    /*verilator no_inline_task*/
     data_req_t req;
     req        = '0;
     req.valid  = 1'b1;
@@ -453,7 +447,6 @@ module ol_ls_commit_tb
   // A load answered with an error traps: the younger loads already issued are dropped and the
   // core goes on after the load, as a handler would
   task automatic squash_after(input int unsigned index);
-    /*verilator no_inline_task*/
     foreach (owed[i]) if (owed[i].index > index) owed[i].ignore = 1'b1;
     if (held && held_index > index) held_ignore = 1'b1;
     for (int unsigned i = index + 1; i < PROGRAM_MAX; i++) begin
@@ -475,7 +468,6 @@ module ol_ls_commit_tb
   endfunction
 
   task automatic core_step();
-    /*verilator no_inline_task*/
     retire_t     record;
     bit          accept_now;
     int unsigned skipped;
@@ -545,7 +537,6 @@ module ol_ls_commit_tb
 
   // Acceptance and responses as the core sees them
   task automatic core_observe();
-    /*verilator no_inline_task*/
     if (!core_on) return;
     if (p_req.valid && p_ready) begin
       if (p_req.kind == KIND_STORE) begin
@@ -558,7 +549,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic core_response(input rsp_t rsp);
-    /*verilator no_inline_task*/
     owed_t  entry;
     instr_t ins;
     if (!core_on) return;
@@ -718,7 +708,6 @@ module ol_ls_commit_tb
   endfunction
 
   task automatic model_reset();
-    /*verilator no_inline_task*/
     m_queue.delete();
     m_loads.delete();
     m_flight.delete();
@@ -740,7 +729,6 @@ module ol_ls_commit_tb
 
   // A request that appears on the SoC port was chosen in the cycle before
   task automatic model_soc_request();
-    /*verilator no_inline_task*/
     if (!soc_req.write && !is_device(soc_req.addr)) begin
       model_load_t load;
       if (m_loads.size() == 0) fail($sformatf("memory load of %h that is not owed", soc_req.addr));
@@ -798,7 +786,6 @@ module ol_ls_commit_tb
 
   // Responses and bus errors of this cycle, from last cycle's expectations
   task automatic model_responses();
-    /*verilator no_inline_task*/
     if (bus_error !== exp_bus_error)
       fail($sformatf("bus error %b, expected %b", bus_error, exp_bus_error));
     if (bus_error && bus_error_addr !== exp_bus_error_addr) begin
@@ -854,7 +841,6 @@ module ol_ls_commit_tb
   endfunction
 
   task automatic model_stage_u();
-    /*verilator no_inline_task*/
     data_req_t req;
     retire_t   record;
     req = stage_u.out.data;
@@ -901,7 +887,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic model_accept();
-    /*verilator no_inline_task*/
     data_req_t req;
     req = p_req;
     accepts++;
@@ -960,7 +945,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic model_soc_response();
-    /*verilator no_inline_task*/
     model_txn_t txn;
     if (m_flight.size() == 0) begin
       count_stray++;
@@ -993,7 +977,6 @@ module ol_ls_commit_tb
 
   // Unreleased entries go, and released stores stay at the front to be sent
   task automatic model_flush();
-    /*verilator no_inline_task*/
     int unsigned keep;
     keep = 0;
     while (keep < m_queue.size() && m_queue[keep].released) keep++;
@@ -1007,7 +990,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic model_clear();
-    /*verilator no_inline_task*/
     m_queue.delete();
     m_loads.delete();
     m_replay = '{default: '0};
@@ -1051,19 +1033,16 @@ module ol_ls_commit_tb
   int unsigned progress_mark;
 
   task automatic schedule_replay_flag();
-    /*verilator no_inline_task*/
     if (flag_at < 0 && chance(replay_flag_percent)) flag_at = cycle + longint'(pick(0, 8));
   endtask
 
   task automatic ctl_leave_run(input ctl_e target);
-    /*verilator no_inline_task*/
     ctl = CTL_FLAG;
     drain_target = target;
     flag_at = -1;
   endtask
 
   task automatic ctl_step();
-    /*verilator no_inline_task*/
     if (fatal != '0 && ctl != CTL_FATAL) begin
       fatals_seen |= fatal;
       ctl = CTL_FATAL;
@@ -1133,7 +1112,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic ctl_drive();
-    /*verilator no_inline_task*/
     clear = 1'b0;
     case (ctl)
       CTL_RUN: begin
@@ -1176,7 +1154,6 @@ module ol_ls_commit_tb
 
   // An entry already in the output register has left the queue
   task automatic corrupt_queue();
-    /*verilator no_inline_task*/
     int unsigned first;
     first = (soc_req.valid && !prev_soc_stalled && (soc_req.write || is_device(soc_req.addr))) ? 1 :
         0;
@@ -1188,7 +1165,6 @@ module ol_ls_commit_tb
   logic [127:0] replay_value;
 
   task automatic corrupt_replay();
-    /*verilator no_inline_task*/
     replay_value = 128'(u_dut.replay_q) ^ 128'h2;
     force u_dut.replay_q = replay_value;
     #1ps release u_dut.replay_q;
@@ -1203,7 +1179,6 @@ module ol_ls_commit_tb
   bit      running;
 
   task automatic drive();
-    /*verilator no_inline_task*/
     if (corrupt_replay_due) begin
       corrupt_replay();
       corrupt_replay_due = 1'b0;
@@ -1228,7 +1203,6 @@ module ol_ls_commit_tb
   bit trace;
 
   task automatic trace_cycle();
-    /*verilator no_inline_task*/
     $write("%0d: req %b k%0d %h be %h rdy %b | soc %b w%b %h rdy %b | ", cycle, p_req.valid,
            p_req.kind, p_req.addr, p_req.be, p_ready, soc_req.valid, soc_req.write, soc_req.addr,
            soc_ready);
@@ -1239,7 +1213,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic observe();
-    /*verilator no_inline_task*/
     bit     expect_ready;
     bit     expect_busy;
     fatal_t expect_fatal;
@@ -1346,7 +1319,6 @@ module ol_ls_commit_tb
   // Tests
 
   task automatic defaults();
-    /*verilator no_inline_task*/
     soc_ready_percent = 100;
     soc_latency_min = 1;
     soc_latency_max = 1;
@@ -1372,13 +1344,11 @@ module ol_ls_commit_tb
   endtask
 
   task automatic wait_cycles(input int unsigned count);
-    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
     #(SETTLE_DELAY);
   endtask
 
   task automatic wait_ctl(input ctl_e state, input string what);
-    /*verilator no_inline_task*/
     longint start;
     start = cycle;
     while (ctl != state) begin
@@ -1389,7 +1359,6 @@ module ol_ls_commit_tb
 
   // Stop the run in progress and START a new program
   task automatic start_program();
-    /*verilator no_inline_task*/
     if (ctl == CTL_RUN || ctl == CTL_FLAG || ctl == CTL_DRAIN || ctl == CTL_RESTORE) begin
       request_stop  = 1'b1;
       flag_permille = 0;
@@ -1403,7 +1372,6 @@ module ol_ls_commit_tb
 
   // Run to the end of the program, or to FATAL
   task automatic finish_program(input bit may_end_fatal);
-    /*verilator no_inline_task*/
     longint start;
     start = cycle;
     forever begin
@@ -1445,7 +1413,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic clear_measures();
-    /*verilator no_inline_task*/
     accepts = 0;
     first_accept = -1;
     last_accept = -1;
@@ -1456,21 +1423,18 @@ module ol_ls_commit_tb
   endtask
 
   task automatic run_program(input int unsigned length);
-    /*verilator no_inline_task*/
     generate_program(length);
     start_program();
     finish_program(1'b0);
   endtask
 
   task automatic expect_fatal(input fatal_t cause, input string what);
-    /*verilator no_inline_task*/
     if (ctl != CTL_FATAL) fail($sformatf("%s did not end FATAL", what));
     if ((fatals_seen & cause) == '0) fail($sformatf("%s ended FATAL with %b", what, fatals_seen));
     fatals_seen = '0;
   endtask
 
   task automatic random_knobs();
-    /*verilator no_inline_task*/
     soc_ready_percent = pick(50, 100);
     soc_latency_min = pick(1, 2);
     soc_latency_max = soc_latency_min + pick(0, 5);
@@ -1489,7 +1453,6 @@ module ol_ls_commit_tb
 
   // Random traffic with rollbacks, STOP and RESUME, back-pressure and errors
   task automatic test_random();
-    /*verilator no_inline_task*/
     for (int unsigned run = 0; run < 8; run++) begin
       random_knobs();
       flag_permille = pick(0, 8);
@@ -1505,7 +1468,6 @@ module ol_ls_commit_tb
 
   // One access per cycle and one added cycle each way
   task automatic test_throughput();
-    /*verilator no_inline_task*/
     int unsigned count;
     defaults();
     check_latency = FULL_RATE;
@@ -1571,7 +1533,6 @@ module ol_ls_commit_tb
 
   // Loads and stores to few words, so that loads wait behind stores to the same word
   task automatic test_overlap();
-    /*verilator no_inline_task*/
     defaults();
     mix_words = 2;
     mix_device_load = 0;
@@ -1587,7 +1548,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic test_fence();
-    /*verilator no_inline_task*/
     defaults();
     mix_fence = 4;
     mix_device_load = 0;
@@ -1599,7 +1559,6 @@ module ol_ls_commit_tb
 
   // Rollbacks timed from the sending of device loads, and STOP and RESUME with the register valid
   task automatic test_replay();
-    /*verilator no_inline_task*/
     defaults();
     mix_device_load = 6;
     mix_device_store = 2;
@@ -1616,7 +1575,6 @@ module ol_ls_commit_tb
 
   // Frequent rollbacks and stops with released stores still held
   task automatic test_flush();
-    /*verilator no_inline_task*/
     defaults();
     retire_percent = 100;
     soc_ready_percent = 30;
@@ -1650,7 +1608,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic test_bus_error();
-    /*verilator no_inline_task*/
     defaults();
     mix_error_percent = 20;
     mix_load = 1;
@@ -1661,13 +1618,11 @@ module ol_ls_commit_tb
 
   // A clean program after a fatal one
   task automatic recover_after_fatal();
-    /*verilator no_inline_task*/
     defaults();
     run_program(100);
   endtask
 
   task automatic test_config_error();
-    /*verilator no_inline_task*/
     fatal_t cause;
     for (int unsigned variant = 0; variant < 4; variant++) begin
       int unsigned bad;
@@ -1712,7 +1667,6 @@ module ol_ls_commit_tb
 
   // A store record with no store held, and one whose store is accepted after it
   task automatic test_store_unpaired();
-    /*verilator no_inline_task*/
     fatal_t cause;
     for (int unsigned variant = 0; variant < 2; variant++) begin
       defaults();
@@ -1742,7 +1696,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic test_device_record();
-    /*verilator no_inline_task*/
     fatal_t cause;
     defaults();
     generate_program(120);
@@ -1762,7 +1715,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic test_replay_mismatch();
-    /*verilator no_inline_task*/
     fatal_t cause;
     defaults();
     mix_device_load = 6;
@@ -1778,7 +1730,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic test_replay_parity();
-    /*verilator no_inline_task*/
     fatal_t cause;
     defaults();
     mix_device_load = 6;
@@ -1794,7 +1745,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic test_queue_parity();
-    /*verilator no_inline_task*/
     fatal_t cause;
     defaults();
     mix_store = 10;
@@ -1815,7 +1765,6 @@ module ol_ls_commit_tb
 
   // rst_ni in mid-traffic, with the SoC reset too, and a late response that the SoC did not drop
   task automatic test_reset();
-    /*verilator no_inline_task*/
     defaults();
     random_knobs();
     generate_program(300);
@@ -1849,7 +1798,6 @@ module ol_ls_commit_tb
   endtask
 
   task automatic run_test(input string name);
-    /*verilator no_inline_task*/
     longint start;
     test_name = name;
     start = cycle;
@@ -1952,7 +1900,6 @@ module ol_ls_commit_tb
   end
 
   task automatic soc_req_init();
-    /*verilator no_inline_task*/
     soc_ready_percent = 100;
     soc_latency_min   = 1;
     soc_latency_max   = 1;
