@@ -1,6 +1,96 @@
 Release notes
 =============
 
+Release 1.2
+-----------
+
+Release 1.2 adds the second companion block, ``ol_lockstep``, and keeps ``ol_mbist`` and
+``ol_lbist`` as released in 1.0 and 1.1. The lockstep block's ``ID`` register reads
+``0x4C530102`` (block ``0x4C53``, major version 1, minor version 2). It has no TAP. ``ol_mbist``'s
+``ID`` stays ``0x4F4C0100`` and ``ol_lbist``'s ``0x4C420101``, since the synthesized logic of
+neither changed: the one change in their RTL files adds three assertions and names three reset
+values in ``ol_lbist_occ``, and the netlist of that unit was compared before and after and found
+the same.
+
+Contents of 1.2
+~~~~~~~~~~~~~~~
+
+``ol_lockstep`` holds every unit of its specification, each running at the top level:
+
+- ``ol_lockstep`` with the ports of the lockstep interface specification, parameter checks, the
+  reset synchronizer, the output samples and both delay lines (``ol_ls_delay``).
+- ``ol_ls_cmp``, the compare of the four groups with the ignore window, the injection test and
+  the first mismatch record.
+- ``ol_ls_ckpt``, the checkpoint with parity, its restore read and the software window.
+- ``ol_ls_fetch`` and ``ol_ls_commit``, the fetch and data ports, with the held queue, the load
+  slot, fence answers, the replay register and the run-time pairing checks.
+- ``ol_ls_ctrl``, the modes and the rollback sequence, the retry and progress counters and the
+  alarms, and ``ol_ls_regs``, the APB4 registers with the header ``sw/ol_lockstep_regs.h``.
+
+Its data-port rules were model-checked in two Murphi models before the data port's RTL was
+written, and its specification was reviewed twice, with the cases LS-01 to LS-21 of the design
+review record fixed before the RTL. The testbench holds a C reference model over DPI, a
+pipelined testbench core with a fault injector and contract checks, and a SoC model.
+
+For the other two blocks: the mutant table names shorter killing tests for nineteen memory BIST
+rows, ten coverage runs whose every line, branch and cover point the others reach left the
+memory BIST's coverage list, and the tools notes give the reasons behind three race warnings of
+synthesis lint, each now guarded by an assertion.
+
+What was run for 1.2
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Tree
+     - Result
+   * - ``.ci/run`` (``make ci``), from a fresh clone with an empty home folder, eight cores
+     - commit ``206ebec``
+     - lint and elab of the three blocks at every build passed; model self-tests (937, 703, the
+       encoding measurement's 6 checks and 2,850 of the lockstep model) passed; ``make test``
+       ran 357 ``ol_mbist`` runs, 143 ``ol_lbist`` runs, 259 ``ol_lockstep`` runs and the 31
+       runs of the lockstep campaign subset with none failing and none marked known; all 31
+       formal jobs passed; mutants: ``ol_mbist`` 28 killed and 3 proved equivalent,
+       ``ol_lbist`` 29 killed and 1 waived, ``ol_lockstep`` 29 killed and 1 proved equivalent.
+       ``make coverage`` then stopped at the Verilator build of the data port's unit bench,
+       whose tasks had just been taken out of line. The run ended after 33 min 16 s
+   * - ``make coverage`` alone, in the same clone after that fix
+     - commit ``cab9afa``
+     - passed in 671 s: 90 runs, 98.7% of lines and 97.4% of branches of ``rtl/``, every file
+       of ``ol_lockstep`` at 100% of both, 176 of 176 cover points. A passing ``make ci``
+       therefore takes about 38 minutes on this eight-core machine, measured while a layout
+       ran beside it for part of the time
+   * - ``make lockstep-faults``
+     - the RTL of commit ``c4174c0``, with the comparator's CLEAR fix after it
+     - 5,000 transient faults recovered (1,513 with no rollback, 3,487 with one), 200 stuck
+       outputs: 167 FATAL after exactly ``RETRY`` rollbacks and 33 never shown. The comparator
+       change after it only orders a first-mismatch capture against a CLEAR, which the
+       campaigns do not use
+   * - ``make lockstep-soak SEEDS=40``
+     - the same RTL
+     - 120 of 120 passed at the three parameter sets
+   * - ``make model``
+     - the data-port models as committed
+     - ``ol_ls_msg`` 1,141,915 states and ``ol_ls_pipe`` 259,983 states, no error, no deadlock,
+       each within the limit of 300 s. The window models of ``ol_mbist`` were not run again,
+       since they and the window logic are unchanged
+   * - ``make lockstep-synth``
+     - commit ``7503641``
+     - defaults +2.13 ns static and +0.28 ns estimated; ``DELAY`` 4 with a queue of 16 +1.62 ns
+       and +0.59 ns
+   * - ``make pnr``
+     - commit ``7503641``
+     - all three layouts passed their checks, equivalence, netlist test and reset check:
+       ``ol_mbist_macro`` setup +1.00/+4.09 ns and hold +0.45/+0.18 ns, ``ol_lbist`` setup
+       +0.81/+1.30 ns and hold +0.45/+0.19 ns, ``ol_lockstep`` setup +4.40/+5.55 ns and hold
+       +0.43/+0.18 ns (slow and fast corner)
+
+Not run for 1.2: the PDK's DRC and LVS decks, a timing simulation of a routed netlist, the
+lockstep testbench's fault campaigns on the synthesized netlist, ``make formal-long``, and
+``make ci`` on two cores. ``.ci/run`` was not run again in full after the coverage fix.
+
 Release 1.1
 -----------
 
