@@ -1,6 +1,6 @@
 // Data port of the lockstep block. Stores, device accesses and fences wait in an in-order queue
 // until stage U has verified them (and, for a store, released it with its record), while memory
-// loads go to the SoC at once unless an overlapping store, a device load or a fence is still
+// loads go to the SoC at once unless an overlapping store, a device access or a fence is still
 // queued, in which case they wait in a one-entry slot. A small FIFO of transaction kinds routes
 // the in-order SoC responses, and the replay register keeps the last device load sent so that
 // the re-execution after a rollback is answered without reading the device twice.
@@ -200,8 +200,7 @@ module ol_ls_commit
   assign fence_answer = head_eligible && !head_bad && (head.kind == ENTRY_FENCE);
   assign parity_hit   = head_eligible && head_bad;
 
-  // Output register: loads first, then the queue head. Loads are what the core waits for, and a
-  // full queue stops new loads, so the head is never starved for long.
+  // Output register: loads first, since they are what the core waits for, then the queue head
   localparam logic [2:0] HEAD_PATIENCE = 3'd4;
 
   logic       out_free;
@@ -233,6 +232,7 @@ module ol_ls_commit
       head_lost_q <= head_lost_q + 1'b1;
     end
   end
+
   assign pop         = head_go || fence_answer;
   assign pop_store   = head_go && (head.kind == ENTRY_STORE);
   assign pop_barrier = pop && ((head.kind != ENTRY_STORE) || head.device);
