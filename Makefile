@@ -156,7 +156,7 @@ MODEL_RUNS = $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
 LOCKSTEP_LINT_RUNS = $(addprefix lockstep-lint-,$(LOCKSTEP_CONFIGS))
 LOCKSTEP_ELAB_RUNS = $(addprefix lockstep-elab-,$(LOCKSTEP_CONFIGS))
 
-.PHONY: help ci lint test soak model-selftest elab coverage mutants model formal formal-long synth pnr
+.PHONY: help ci lint test mbist-test soak model-selftest elab coverage mutants model formal formal-long synth pnr
 .PHONY: check-tools
 .PHONY: tool-versions lint-refused
 .PHONY: $(LINT_RUNS) $(ELAB_RUNS) $(MODEL_RUNS)
@@ -172,7 +172,7 @@ help:
 	@echo "               and for ol_lockstep (make lockstep-lint) at $(LOCKSTEP_CONFIGS)"
 	@echo "make test      the test lists on the simulator, logs in $(BUILD)/test, $(BUILD)/lbist-test and"
 	@echo "               $(BUILD)/lockstep-test"
-	@echo "               (make lbist-test runs the ol_lbist part alone, ONLY=NAME one of its tests)"
+	@echo "               (make mbist-test and make lbist-test run one block alone, ONLY=NAME one of its tests)"
 	@echo "make soak      SEEDS=N seeds of soak per configuration from SOAK_FIRST, logs in $(BUILD)/soak"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net, all three blocks"
 	@echo "make coverage  line, branch and cover-point coverage of rtl/ in Verilator, report in $(BUILD)/coverage"
@@ -220,10 +220,12 @@ lint-refused:
 	$(call refused-build,$(TOP),$(REFUSED_PARAMS),$(RTL_F),$(REFUSED_MESSAGE),refused)
 
 # simulation
-test: model-selftest
-	$(RUNNER) --rtl $(RTL_F) --out $(BUILD)/test $(TEST_LIST)
+test: mbist-test
 	@$(MAKE) --no-print-directory lbist-test
 	@$(MAKE) --no-print-directory lockstep-test
+
+mbist-test: model-selftest
+	$(RUNNER) --rtl $(RTL_F) --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) $(TEST_LIST)
 
 # The soak's seeds go through the runner as a list of their own, so a seed passes or fails as
 # it does in the test list.

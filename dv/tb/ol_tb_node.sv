@@ -324,6 +324,8 @@ module ol_tb_node #(
   `include "ol_tb_soak_tests.svh"
   `include "ol_tb_collar_if_tests.svh"
   `include "ol_tb_cov_tests.svh"
+  `include "ol_tb_reset_port_tests.svh"
+  `include "ol_tb_swrepair_tests.svh"
 
   // Chain tests
   // The reference model keeps one state per instance. Every stretch of model calls starts with

@@ -2033,6 +2033,8 @@ task automatic run_test(string name);
       else if (name.len() > 8 && name.substr(0, 7) == "infield_") run_infield_test(name);
       else if (is_extra_test(name)) run_extra_test(name);
       else if (is_collar_if_test(name)) run_collar_if_test(name);
+      else if (is_reset_port_test(name)) run_reset_port_test(name);
+      else if (is_swrepair_test(name)) run_swrepair_test(name);
       else tb_fail($sformatf("no test named %s", name));
     end
   endcase
