@@ -495,9 +495,11 @@ Verdicts
 Abort
 ~~~~~
 
-``CMD.abort`` ends the active run at its next safe point. Offline, no operation issues after the
-abort, the operations already issued complete, and the batch's memories get the aborted verdict.
-In-field, the engine skips the window's remaining test operations and closes the window, so an
+``CMD.abort`` ends the active run at its next safe point. Offline, no operation reaches a macro later
+than ``R + 3`` cycles after the APB access cycle of the abort, the operations already issued
+complete, and the batch's memories get the aborted verdict.
+In-field, the engine skips the window's remaining test operations (operations already in the
+collar's test queue, at most eight, still execute) and closes the window, so an
 abort never waits on a full fail FIFO. An abort with no run active clears the pending requests.
 The done interrupt is raised at the end of every production or in-field run, aborted or not.
 
@@ -507,7 +509,9 @@ Response analysis and diagnosis
 Each returning word is compared bit by bit with the expected word, and the fail mask is their
 XOR within the word width. The first failing compare of each memory in a run is kept as its
 first-fail record: physical address, expected word, actual word, element and step. The first
-failing memory of the run, over all its batches, is kept too, the lowest index winning a tie.
+failing memory of the run, over all its batches, is kept too. The first failing memory is the one
+that fails on the earliest operation issued, the lowest index winning among memories that fail on
+the same operation.
 With the retention option the records and the signature cover both the selected algorithm and
 the retention pass of each batch. Fails of the retention pass report the retention program's
 own element numbers (1 for its r0 element, 3 for its r1 element) with the retention bit set in
@@ -557,12 +561,14 @@ Every must-repair row and the bit that needs the spare I/O belong to every repai
 Of the entries, the spare I/O can cover the two of one bit at most, and every other entry needs a
 spare row of its own, so a repairable memory never holds more than four entries. The fails seen
 at any point of the run are part of the final map and are repaired with it, so this holds at
-every point. A fifth entry is recorded as a table overflow, and the memory is unrepairable. So is a memory with a third
+every point. A fifth entry is recorded as a table overflow, and the memory is unrepairable.
+Once a memory is unrepairable for another reason, the overflow bit is free. So is a memory with a third
 must-repair row or with a second bit that needs the spare I/O. The verdict therefore does not
 depend on the order in which the fails arrive or on how often a cell fails.
 
 At the end of the batch the spare I/O candidates are tried in order: the bit that needs it if
-any, else none, then each bit of the table in table order. For each candidate the must-repair
+any, else none, then each bit of the table in table order. The table has four slots, a new entry takes the
+lowest free slot, and table order is slot order. For each candidate the must-repair
 rows and the rows of the entries on other bits are counted, and the first candidate that leaves
 at most two rows is taken. The memory is repairable if one is found.
 
@@ -679,7 +685,8 @@ Each collar holds a repair register with two row entries (enable, row) and one I
 
 A record whose parity does not match, or whose zero field is not zero, is bad: that memory gets
 no repair and its bit in ``FUSE_ERR`` is set. An all-zero record is a valid record without
-repair. ``REPAIR_W0`` and ``REPAIR_W1`` show the selected memory's repair register in this
+repair. A row at or above the memory's row count is loaded as it stands: ``REPAIR_W0`` shows all 12
+bits, and ``mem_rep_row_o`` carries the memory's own row bits. ``REPAIR_W0`` and ``REPAIR_W1`` show the selected memory's repair register in this
 format, ready for fuse programming. The controller keeps an image of every collar's register,
 which each chain operation refreshes. After a controller reset the image is empty, and it fills
 while the controller captures and rotates the chain during resynchronization, so a read in those
@@ -928,6 +935,7 @@ field group whose shadow differs from its active copy as pending, and the group 
 active copy at its boundary. While a group is pending, writes to its shadow registers are
 refused with ``pslverr_o``, and while the algorithm group is pending, writes to the microcode RAM
 are refused too. A commit with no run active applies at once.
+An algorithm, run or window group still pending when a run ends moves to the active copy then.
 
 .. list-table::
    :header-rows: 1
@@ -986,7 +994,7 @@ reset.
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
+     - ``0x00010000``
      - [0] run active, [2:1] active run type, [3] boot pending, [4] production pending, [5]
        in-field pending, [8] power pending, [9] algorithm pending, [10] run pending, [11] window
        pending, [13:12] software repair status, [16] fail FIFO empty, [21:17] fail FIFO count,
@@ -1135,8 +1143,8 @@ reset.
      - microcode RAM bank 1
 
 A ``CMD`` write is handled in this order: commit, abort, start. A start of a run type that is
-already pending, a run value of 3, and a start while a commit of the same write is refused are
-refused with ``pslverr_o``. ``sw/ol_regs.h`` gives every address and field for software.
+already pending and a run value of 3 are refused with ``pslverr_o``. A start beside a commit runs
+with the committed values. ``sw/ol_regs.h`` gives every address and field for software.
 
 Register accesses from APB and from the TAP reach the same register file, one access per cycle.
 When both arrive in the same cycle the APB access goes first and the TAP access takes the next
@@ -1147,7 +1155,8 @@ Interrupts
 ----------
 
 Each interrupt output is its ``IRQ_STATUS`` bit AND its ``IRQ_ENABLE`` bit. The status bits are
-set by events and cleared by writing one.
+set by events and cleared by writing one. An event in the same cycle as the write that clears its
+bit, in ``IRQ_STATUS`` or ``REFUSED``, leaves the bit set.
 
 .. list-table::
    :header-rows: 1

@@ -133,10 +133,9 @@ Weaknesses
      - ``make pnr`` checks the router's own DRC only. The PDK's DRC and LVS decks are not run on
        the merged GDS.
    * - A start beside a commit in one ``CMD`` write is not tested
-     - The interface specification (Registers) refuses "a start while a commit of the same write
-       is refused", which can be read as a start next to any commit or only next to a commit that
-       is itself refused, and no commit refusal is described. ``cmd_refusals`` checks the other
-       refusals of ``CMD`` and that a refused write applies neither its commit nor its abort.
+     - No test writes a start and a commit in one ``CMD`` write, so the rule that such a start
+       runs with the committed values is untested. ``cmd_refusals`` checks the refusals of
+       ``CMD`` and that a refused write applies neither its commit nor its abort.
    * - The FIFO clear of a logging start that waits for a run is not tested directly
      - ``log_start_clears_fifo`` starts every logging run with the block idle, so the clear in
        the ``CMD`` access is tested, but no directed test pops around the start of a logging run

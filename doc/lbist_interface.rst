@@ -510,7 +510,8 @@ goes on (with its time-out), and ``iso_req_o`` falls as soon as the acknowledge 
 with no CUT reset. During the CUT reset handshake an abort only changes the verdict. ABORT with
 no run busy does nothing. An abort never changes a signature already written to ``ACTUAL``, and a signature that
 completes after the abort is still written and compared, so an aborted run can report a first
-failing interval.
+failing interval. An abort between an interval's last shift and its flush may or may not write
+that interval's signature.
 
 Registers
 ---------
@@ -690,7 +691,7 @@ Where requests meet
      - Outcome
    * - START and ABORT in one write
      - ABORT acts alone, START is refused (code 4, or 1 on a busy run)
-   * - ABORT during a capture burst
+   * - ABORT during a capture window, in its settle or its burst
      - the burst completes with P pulses, no further load starts, the run ends aborted
    * - ABORT during a load
      - no shift pulse from the second edge after the ABORT access on, the run ends aborted

@@ -377,8 +377,8 @@ A rollback starts when a mismatch is flagged in RUN or RECOVER (cycle f). It run
    fetch and the load slot are discarded. Released stores are still sent. Responses still owed are
    absorbed and not given to the cores, device-load data goes into the replay register, and
    acknowledges are checked. The drain lasts at least two cycles and ends when neither port
-   owes anything and no released store is left. If it lasts ``DRAIN_TIMEOUT`` cycles, the
-   block enters FATAL with cause ``DRAIN_TIMEOUT``.
+   owes anything and no released store is left. If it lasts more than ``DRAIN_TIMEOUT``
+   cycles, the block enters FATAL with cause ``DRAIN_TIMEOUT``.
 3. Restore. ``p_rst_no`` rises, and in the next W + 1 cycles ``p_restore_o`` writes state words
    0 to W - 1 and then the PC from the checkpoint. The shadow gets the same writes ``D`` cycles
    later. A checkpoint word with bad parity enters FATAL with cause ``CKPT_PARITY``.
@@ -568,12 +568,14 @@ zero. Reserved bits read as zero.
      - the checkpoint entry at ``CKPT_INDEX``
 
 The first mismatch record holds the first mismatch acted on after each release into RUN.
-``FIRST_CYCLE`` counts ``clk_i`` cycles from the end of ``rst_ni``.
+``FIRST_CYCLE`` is the number of the cycle in which the mismatch is flagged, counted from 0 in the
+first cycle after the block leaves reset.
 
 The injection result fields of ``STATUS`` hold the last injection's result, and a new INJECT
 clears them until its own result arrives. CLEAR leaves ``BUS_ERROR_ADDR`` as it is. An event in
 the same cycle as CLEAR, or as a write-one-to-clear of its interrupt bit, is counted or set
-after the clear.
+after the clear. A mismatch acted on in cycle ``f`` is the event of cycle ``f`` for the counters and
+the first mismatch record, and of cycle ``f + 1`` for the rollback bit of ``IRQ_STATUS``.
 ``irq_o`` is high while any bit of ``IRQ_STATUS`` is set with its enable bit. The fatal
 interrupt is set on every entry into FATAL.
 
@@ -650,7 +652,7 @@ Fatal causes
      - the first verified record after a device load was sent lacks its flags
    * - 9
      - ``DRAIN_TIMEOUT``
-     - a drain lasts ``DRAIN_TIMEOUT`` cycles
+     - a drain lasts more than ``DRAIN_TIMEOUT`` cycles
 
 Reset
 -----
