@@ -882,6 +882,131 @@ always @(negedge clk) begin
   p_rst_last = p_rst_n;
 end
 
+// A CLEAR or a write-one-to-clear of the rollback interrupt around the cycle f in which a
+// mismatch is acted on. For the counters and the first mismatch record the mismatch is the event
+// of cycle f, for the rollback interrupt that of cycle f + 1, and an event in the cycle of the
+// write is counted or set after it.
+
+// Records verified before cycle f: those whose stage U cycle comes earlier since the last restore
+function automatic int verified_before(longint flag_cycle);
+  /*verilator no_inline_task*/
+  int verified;
+  verified = last_restore_n;
+  for (int k = last_restore_n + 1; k <= p_count; k++) begin
+    if (!p_rec_cycle.exists(k) || p_rec_cycle[k] + DELAY + 2 >= flag_cycle) break;
+    if (!rec_matched[k]) check_fail($sformatf("record %0d before the flag was not verified", k));
+    verified = k;
+  end
+  return verified;
+endfunction
+
+// One flipped bit on the shadow's outputs in RUN, and a register write whose access cycle is the
+// flag's plus offset
+task automatic write_at_flag(bit [11:0] addr, bit [31:0] data, int offset, int group,
+                             int bit_index, output longint flag_cycle, output int verified);
+  /*verilator no_inline_task*/
+  longint write_cycle;
+  int pulses;
+  wait_cycles($urandom_range(100, 300));
+  pulses = rollback_pulses;
+  @(negedge clk);
+  flag_cycle = cycle_now() + 3;
+  fork
+    flip_core_output(SHADOW, group, bit_index);
+    begin
+      repeat (offset + 1) @(negedge clk);
+      reg_write(addr, data);
+      write_cycle = apb_done_cycle - 1;
+    end
+    begin
+      for (int i = 0; i < 20 && rollback_pulses == pulses; i++) @(negedge clk);
+      verified = verified_before(flag_cycle);
+    end
+  join
+  wait_recovered(pulses);
+  if (last_flag_cycle != flag_cycle || write_cycle != flag_cycle + offset)
+    tb_fail($sformatf("flag in cycle %0d and write in cycle %0d, expected %0d and %0d",
+                      last_flag_cycle, write_cycle, flag_cycle, flag_cycle + offset));
+  if (last_restore_n != verified)
+    tb_fail($sformatf("the rollback restored instruction %0d, %0d records were verified before the flag",
+                      last_restore_n, verified));
+endtask
+
+task automatic expect_first_record(bit valid, int group, longint flag_cycle, int verified,
+                                   string what);
+  /*verilator no_inline_task*/
+  reg_expect(LS_REG_FIRST_MASK, valid ? 32'h8000_0000 | (32'h1 << group) : 32'h0, 32'hFFFF_FFFF,
+             {what, ": FIRST_MASK"});
+  reg_expect(LS_REG_FIRST_PC, valid ? lsm_state_at(verified, LSM_PC_INDEX) : 32'h0, 32'hFFFF_FFFF,
+             {what, ": FIRST_PC"});
+  reg_expect(LS_REG_FIRST_CYCLE, valid ? 32'(flag_cycle - rst_release_cycle - 2) : 32'h0,
+             32'hFFFF_FFFF, {what, ": FIRST_CYCLE"});
+endtask
+
+task automatic clear_at_mismatch_run();
+  /*verilator no_inline_task*/
+  int offsets[$];
+  int group;
+  int bit_index;
+  int verified;
+  int counted;
+  longint flag_cycle;
+  bit [31:0] value;
+  string what;
+  soc_timing(1, 2, 1, 3);
+  power_up();
+  load_program("long_loop", test_seed, 1000);
+  lenient_retry();
+  boot();
+  reg_write(LS_REG_IRQ_ENABLE, IRQ_ROLLBACK);
+
+  // CLEAR from the cycle before the flag to the one after it
+  offsets = '{-1, 0, 1, -1, 0, 1};
+  offsets.shuffle();
+  foreach (offsets[i]) begin
+    group = $urandom_range(0, GROUPS - 1);
+    bit_index = $urandom_range(0, group_bits(2'(group)) - 1);
+    write_at_flag(LS_REG_CMD, CMD_CLEAR, offsets[i], group, bit_index, flag_cycle, verified);
+    what = $sformatf("CLEAR %0d cycles from the flag of cycle %0d, group %0d bit %0d", offsets[i],
+                     flag_cycle, group, bit_index);
+    $display("%s, %0d records verified before it", what, verified);
+    counted = (offsets[i] <= 0) ? 1 : 0;
+    reg_expect(LS_REG_MISMATCHES, counted, 32'hFFFF_FFFF, {what, ": MISMATCHES"});
+    reg_expect(LS_REG_ROLLBACKS, counted, 32'hFFFF_FFFF, {what, ": ROLLBACKS"});
+    expect_first_record(offsets[i] <= 0, group, flag_cycle, verified, what);
+  end
+
+  // Write-one-to-clear of the rollback interrupt from the flag's cycle to two cycles after it
+  offsets = '{0, 1, 2};
+  offsets.shuffle();
+  foreach (offsets[i]) begin
+    group = $urandom_range(0, GROUPS - 1);
+    bit_index = $urandom_range(0, group_bits(2'(group)) - 1);
+    write_at_flag(LS_REG_IRQ_STATUS, IRQ_ROLLBACK, offsets[i], group, bit_index, flag_cycle,
+                  verified);
+    what = $sformatf("write-one-to-clear %0d cycles from the flag of cycle %0d, group %0d bit %0d",
+                     offsets[i], flag_cycle, group, bit_index);
+    $display("%s, %0d records verified before it", what, verified);
+    counted++;
+    reg_read(LS_REG_IRQ_STATUS, value);
+    if (value[0] != (offsets[i] <= 1))
+      tb_fail($sformatf("%s: rollback interrupt %b, expected %b", what, value[0],
+                        offsets[i] <= 1));
+    #1ns;
+    if (irq !== value[0]) tb_fail($sformatf("%s: irq_o %b with the rollback bit %b", what, irq,
+                                            value[0]));
+    reg_expect(LS_REG_MISMATCHES, counted, 32'hFFFF_FFFF, {what, ": MISMATCHES"});
+    expect_first_record(1'b1, group, flag_cycle, verified, what);
+  end
+
+  wait_halt(1_000_000);
+  command(CMD_STOP);
+  wait_mode(0, 4000, "STOP");
+  final_checks();
+  reg_expect(LS_REG_ROLLBACKS, counted, 32'hFFFF_FFFF, "ROLLBACKS at the end");
+  if (rollback_pulses != 9) tb_fail($sformatf("%0d rollbacks for nine faults", rollback_pulses));
+endtask
+
 task automatic run_control_test(string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -907,6 +1032,7 @@ task automatic run_control_test(string name, output bit found);
     "reset_traffic": reset_run("traffic");
     "reset_rollback": reset_run("rollback");
     "reset_fatal": reset_run("fatal");
+    "clear_at_mismatch": clear_at_mismatch_run();
     default: found = 1'b0;
   endcase
 endtask
