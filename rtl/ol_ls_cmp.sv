@@ -107,27 +107,34 @@ module ol_ls_cmp
 
   // First mismatch record
   logic        [COUNTER_W-1:0] cycle_q;
+  logic                        capture_q;
+  logic                        record_clear;
   logic                        first_valid_q;
   group_mask_t                 first_mask_q;
   logic        [COUNTER_W-1:0] first_cycle_q;
   logic        [   ADDR_W-1:0] first_pc_q;
 
+  // The CLEAR pulse comes the cycle after its access, and a capture in the access cycle counts
+  // after the clear, as the counters do. So the pulse spares a record captured just before it.
+  assign record_clear = first_clear_i && !capture_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q       <= '0;
+      capture_q     <= 1'b0;
       first_valid_q <= 1'b0;
       first_mask_q  <= '0;
       first_cycle_q <= '0;
       first_pc_q    <= '0;
     end else begin
-      cycle_q <= cycle_q + 1'b1;
-      // A capture in the cycle of a CLEAR is kept, as every event that meets a CLEAR is
+      cycle_q   <= cycle_q + 1'b1;
+      capture_q <= first_capture_i;
       if (first_capture_i) begin
         first_valid_q <= 1'b1;
         first_mask_q  <= mask_q;
         first_cycle_q <= cycle_q;
         first_pc_q    <= ckpt_pc_i;
-      end else if (first_clear_i) begin
+      end else if (record_clear) begin
         first_valid_q <= 1'b0;
         first_mask_q  <= '0;
         first_cycle_q <= '0;
@@ -167,5 +174,7 @@ module ol_ls_cmp
   `OL_COVER(c_ignored, ignoring && raw != '0, clk_i, rst_ni)
   `OL_COVER(c_flag_under_reset, ignore_q && primary_i.under_reset && raw != '0, clk_i, rst_ni)
   `OL_COVER(c_capture, first_capture_i, clk_i, rst_ni)
+  `OL_COVER(c_clear_meets_capture, first_clear_i && first_capture_i, clk_i, rst_ni)
+  `OL_COVER(c_clear_after_capture, first_clear_i && capture_q, clk_i, rst_ni)
 
 endmodule

@@ -121,23 +121,26 @@ module ol_ls_cmp_check
   first_t               first_q;
   first_t               captured_q;
   logic                 capture_q;
+  logic                 capture_prev_q;
   logic                 clear_q;
 
   assign first = '{valid: first_valid_o, mask: first_mask_o, cycle: first_cycle_o, pc: first_pc_o};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycles_q   <= '0;
-      first_q    <= '0;
-      captured_q <= '0;
-      capture_q  <= 1'b0;
-      clear_q    <= 1'b0;
+      cycles_q       <= '0;
+      first_q        <= '0;
+      captured_q     <= '0;
+      capture_q      <= 1'b0;
+      capture_prev_q <= 1'b0;
+      clear_q        <= 1'b0;
     end else begin
-      cycles_q   <= cycles_q + COUNTER_W'(1);
-      first_q    <= first;
-      captured_q <= '{valid: 1'b1, mask: mask_o, cycle: cycles_q, pc: ckpt_pc_i};
-      capture_q  <= first_capture_i;
-      clear_q    <= first_clear_i;
+      cycles_q       <= cycles_q + COUNTER_W'(1);
+      first_q        <= first;
+      captured_q     <= '{valid: 1'b1, mask: mask_o, cycle: cycles_q, pc: ckpt_pc_i};
+      capture_q      <= first_capture_i;
+      capture_prev_q <= capture_q;
+      clear_q        <= first_clear_i;
     end
   end
 
@@ -155,18 +158,22 @@ module ol_ls_cmp_check
   a_inject_group: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(inject_q.valid && equal_q) || inject_mask_o == group_mask_t'(1 << inject_q.group));
 
-  // First mismatch record: it changes only on a capture or a clear
+  // First mismatch record: it changes only on a capture or a clear. The clear pulse comes one
+  // cycle after its CLEAR access, so a capture in the pulse's cycle or in the one before it is
+  // set after the clear.
   a_first_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
       capture_q || clear_q || first == first_q);
   a_first_capture: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(capture_q && !clear_q) || first == captured_q);
   a_first_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(clear_q && !capture_q) || first == '0);
+      !(clear_q && !capture_q && !capture_prev_q) || first == '0);
 
 `ifndef OL_FORMAL_SKIP_CLEAR
-  // A capture in the cycle of CLEAR is set after the clear
+  // CLEAR accessed in the cycle before a capture, then in the capture's own cycle
   a_first_clear_capture: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(clear_q && capture_q) || first == captured_q);
+  a_first_clear_after_capture: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(clear_q && capture_prev_q && !capture_q) || first == first_q);
 `endif
 
 `ifndef OL_FORMAL
@@ -191,12 +198,16 @@ module ol_ls_cmp_check
       first_valid_o && first_mask_o == $past(mask_o) && first_cycle_o == $past(cycles_q) &&
       first_pc_o == $past(ckpt_pc_i));
   a_first_clear_sva: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_clear_i && !first_capture_i |=> first == '0);
+      first_clear_i && !first_capture_i && !$past(first_capture_i) |=> first == '0);
 `ifndef OL_FORMAL_SKIP_CLEAR
   a_first_clear_capture_sva: assert property (@(posedge clk_i) disable iff (!rst_ni)
       first_clear_i && first_capture_i |=>
       first_valid_o && first_mask_o == $past(mask_o) && first_cycle_o == $past(cycles_q) &&
       first_pc_o == $past(ckpt_pc_i));
+  a_first_clear_after_capture_sva: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_capture_i ##1 (first_clear_i && !first_capture_i) |=>
+      first_valid_o && first_mask_o == $past(mask_o, 2) && first_cycle_o == $past(cycles_q, 2) &&
+      first_pc_o == $past(ckpt_pc_i, 2));
 `endif
 `endif
 

@@ -130,6 +130,7 @@ module ol_ls_cmp_tb
   longint unsigned              model_first_cycle;
   logic            [ADDR_W-1:0] model_first_pc;
   longint unsigned              model_cycle;
+  bit                           model_captured;
   sample_t                      model_stage_u;
 
   task automatic model_reset();
@@ -144,6 +145,7 @@ module ol_ls_cmp_tb
     model_first_cycle = 0;
     model_first_pc = '0;
     model_cycle = 0;
+    model_captured = 1'b0;
     model_stage_u = '0;
   endtask
 
@@ -166,17 +168,20 @@ module ol_ls_cmp_tb
     bit          skip;
     raw = compare(primary, shadow, inject);
 
+    // The clear pulse's CLEAR access was in the last cycle, and a capture in that cycle or in
+    // this one is set after the clear
     if (first_capture) begin
       model_first_valid = 1'b1;
       model_first_mask = model_mask;
       model_first_cycle = model_cycle;
       model_first_pc = ckpt_pc;
-    end else if (first_clear) begin
+    end else if (first_clear && !model_captured) begin
       model_first_valid = 1'b0;
       model_first_mask = '0;
       model_first_cycle = '0;
       model_first_pc = '0;
     end
+    model_captured = first_capture;
     if (inject.valid) begin
       model_inject_mask = raw;
     end
@@ -398,6 +403,78 @@ module ol_ls_cmp_tb
     if (ignored_seen == 0) fail("no ignored mismatch");
   endtask
 
+  task automatic expect_record(input string name, input bit valid, input group_mask_t mask_want,
+                               input longint unsigned cycle_want, input logic [ADDR_W-1:0] pc_want);
+    /*verilator no_inline_task*/
+    if (first_valid !== valid || first_mask !== mask_want ||
+        first_cycle !== COUNTER_W'(cycle_want) || first_pc !== pc_want) begin
+      fail($sformatf(
+           "%s: first record %b %b %0d %h, expected %b %b %0d %h",
+           name,
+           first_valid,
+           first_mask,
+           first_cycle,
+           first_pc,
+           valid,
+           mask_want,
+           COUNTER_W'(cycle_want),
+           pc_want
+           ));
+    end
+  endtask
+
+  // CLEAR with its access at an offset from the capture cycle f, on a record already set, and
+  // its pulse one cycle after the access. A CLEAR of access f or earlier comes before the
+  // capture of f, which is kept, as the counters keep the mismatch of f. A CLEAR of access
+  // f + 1 clears it.
+  task automatic test_first_clear();
+    /*verilator no_inline_task*/
+    logic            [ADDR_W-1:0] pc;
+    longint unsigned              capture_cycle;
+    int unsigned                  group;
+    string                        name;
+
+    for (int offset = -2; offset <= 1; offset++) begin
+      // an older record to clear
+      mismatch(GROUP_FETCH, 1'b1);
+      drive_idle();
+      first_capture = 1'b1;
+      step();
+      match(1'b1);
+      if (!first_valid) fail("older record not set");
+
+      // mismatch in f - 1, flagged and captured in f
+      group = (offset + 2) % GROUPS;
+      for (int cycle_index = -3; cycle_index <= 3; cycle_index++) begin
+        drive_idle();
+        primary.under_reset = 1'b1;
+        if (cycle_index == -1) begin
+          shadow = flip_bit(shadow, group, int'(rand64() % 64'(group_bits(2'(group)))));
+        end
+        if (cycle_index == 0) begin
+          if (!flag) fail("no flag to capture");
+          first_capture = 1'b1;
+          pc = ckpt_pc;
+          capture_cycle = longint'(cycle);
+        end
+        first_clear = cycle_index == offset + 1;
+        step();
+        if (offset == -2 && cycle_index == -1) begin
+          expect_record("CLEAR at f - 2, before f", 1'b0, '0, 0, '0);
+        end
+      end
+
+      if (offset < 0) name = $sformatf("CLEAR at f - %0d", -offset);
+      else if (offset > 0) name = $sformatf("CLEAR at f + %0d", offset);
+      else name = "CLEAR at f";
+      if (offset <= 0) begin
+        expect_record(name, 1'b1, group_mask_t'(1 << group), capture_cycle, pc);
+      end else begin
+        expect_record(name, 1'b0, '0, 0, '0);
+      end
+    end
+  endtask
+
   initial begin
     cycle = 0;
     flags_seen = 0;
@@ -423,6 +500,7 @@ module ol_ls_cmp_tb
       "random": test_random();
       "inject_walk": test_inject_walk();
       "ignore_window": test_ignore_window();
+      "first_clear": test_first_clear();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
