@@ -102,21 +102,34 @@ foreach launch [all_clocks] {
 }
 
 # The estimate's paths, worst first
+# Every path line must be read, so a report whose form has changed fails instead of passing.
+set estimate_file $opt(-out)/estimate.rpt
+if {![file exists $estimate_file]} {
+  puts stderr "synth.tcl: no estimate.rpt"
+  exit 1
+}
 set estimates {}
-foreach {match from to slack} [regexp -all -inline -line \
-    {^Path from (\S+) to (\S+): .*, slack (-?[0-9.]+)$} [read_file $opt(-out)/estimate.rpt]] {
-  lappend estimates [list $slack $from $to]
+foreach line [split [read_file $estimate_file] "\n"] {
+  if {![string match "Path from *" $line]} {
+    continue
+  }
+  if {![regexp {^Path from (\S+) to (\S+): .*, slack (-?[0-9]+\.[0-9]+)$} $line -> from to path_slack]} {
+    puts stderr "synth.tcl: cannot read this line of estimate.rpt: $line"
+    exit 1
+  }
+  lappend estimates [list $path_slack $from $to]
 }
 if {[llength $estimates] == 0} {
   puts stderr "synth.tcl: no path in estimate.rpt"
   exit 1
 }
 set estimates [lsort -real -index 0 $estimates]
+set estimate_slack [lindex $estimates 0 0]
 
 set slack [sta::worst_slack -max]
 set summary [open $opt(-out)/results.rpt a]
 puts $summary [format "static worst slack %.4f" $slack]
-puts $summary [format "estimate worst slack %.3f" [lindex $estimates 0 0]]
+puts $summary [format "estimate worst slack %.3f" $estimate_slack]
 foreach path [lrange $estimates 0 2] {
   lassign $path path_slack from to
   puts $summary [format "estimate path %s -> %s slack %.3f" $from $to $path_slack]
@@ -126,7 +139,16 @@ foreach {pair worst} $crossings {
 }
 close $summary
 
+# Both the static timing and the estimate of the layout must meet the clock.
+set missed 0
 if {$slack < 0} {
   puts stderr "synth.tcl: the clock is missed, worst slack $slack"
+  set missed 1
+}
+if {$estimate_slack < 0} {
+  puts stderr "synth.tcl: the estimate of the layout misses the clock, worst slack $estimate_slack"
+  set missed 1
+}
+if {$missed} {
   exit 1
 }

@@ -33,6 +33,13 @@ SYNTH_ARGS = -top $(TOP) -list $(RTL_F) -sdc $(SDC) -out $(SYNTH_OUT) -threads $
   -libs $(call comma_list,$(SYNTH_LIBS)) -lefs $(call comma_list,$(SYNTH_LEFS)) \
   -resets $(call comma_list,$(RESETS))
 
+# The script fails on a negative slack of report_estimate. FLOW-040 counts long
+# wires in full, so its figure can lie below those paths, and a run whose note
+# is missing or does not say that the clock is met fails too.
+estimate-note-met = grep -q '^Note: \[FLOW-040\] .* is met with [0-9.]* ns to spare' $(1) && \
+  ! grep -q '^Note: \[FLOW-040\] .*missed' $(1) || \
+  { echo "$(1): FLOW-040 does not say that the clock is met"; exit 1; }
+
 # The run record makes a failed SDC command fail the run, where the tool
 # alone would only warn.
 define run-synthesis
@@ -43,6 +50,7 @@ $(SYNTH_EXE) --run-record $(SYNTH_OUT)/run.json tools/synth.tcl $(SYNTH_ARGS) \
 @grep -h '^Note: \[FLOW-04[0126]\]' $(SYNTH_OUT)/synth.log
 @grep -v '^#' $(SYNTH_OUT)/results.rpt
 @echo "reports in $(SYNTH_OUT): results.rpt, area.rpt, timing.rpt, timing_*_to_*.rpt, estimate.rpt"
+@$(call estimate-note-met,$(SYNTH_OUT)/synth.log)
 endef
 
 # versions
@@ -90,6 +98,7 @@ $(SYNTH_EXE) --run-record $(PNR_OUT)/synth/run.json tools/synth.tcl $(PNR_SYNTH_
   > $(PNR_OUT)/synth/synth.log 2>&1 || \
   { grep -E '^(ERROR|Warning)' $(PNR_OUT)/synth/synth.log; tail -n 5 $(PNR_OUT)/synth/synth.log; exit 1; }
 @grep -v '^#' $(PNR_OUT)/synth/results.rpt
+@$(call estimate-note-met,$(PNR_OUT)/synth/synth.log)
 endef
 
 # The flow gets its own make flags, so that settings of this make do not leak into it.
@@ -121,6 +130,7 @@ define run-gate-test
 @rm -rf $(PNR_OUT)/gate && mkdir -p $(PNR_OUT)/gate
 $(SYNTH_EXE) --run-record $(PNR_OUT)/gate/run.json tools/synth.tcl $(GATE_SYNTH_ARGS) \
   > $(PNR_OUT)/gate/synth.log 2>&1 || { tail -n 5 $(PNR_OUT)/gate/synth.log; exit 1; }
+@$(call estimate-note-met,$(PNR_OUT)/gate/synth.log)
 sed 's/^module $(TOP)(/module $(TOP)_gate(/' $(PNR_OUT)/gate/$(TOP).v > $(PNR_OUT)/gate/$(TOP)_gate.v
 printf '%s\n' +define+OL_GATE_MEMS=$(GATE_CONFIG) +incdir+$(abspath rtl) $(abspath rtl/ol_pkg.sv) \
   $(abspath $(GATE_SHELL)) $(abspath $(PNR_OUT)/gate/$(TOP)_gate.v) $(STDCELL_MODELS) > $(PNR_OUT)/gate/gate.f
@@ -162,6 +172,7 @@ $(SYNTH_EXE) --run-record $(LBIST_SYNTH_OUT)/$(1)/run.json tools/synth.tcl $(LBI
   if [ $$status -ne 0 ]; then \
     grep -E '^(ERROR|Warning: \[SDC)' $(LBIST_SYNTH_OUT)/$(1)/synth.log; tail -n 5 $(LBIST_SYNTH_OUT)/$(1)/synth.log; \
   fi; \
+  if [ $$status -eq 0 ]; then $(call estimate-note-met,$(LBIST_SYNTH_OUT)/$(1)/synth.log); fi; \
   exit $$status
 endef
 
@@ -178,6 +189,7 @@ $(SYNTH_EXE) --run-record $(LBIST_PNR_OUT)/synth/run.json tools/synth.tcl $(LBIS
   > $(LBIST_PNR_OUT)/synth/synth.log 2>&1 || \
   { grep -E '^(ERROR|Warning)' $(LBIST_PNR_OUT)/synth/synth.log; tail -n 5 $(LBIST_PNR_OUT)/synth/synth.log; exit 1; }
 @grep -v '^#' $(LBIST_PNR_OUT)/synth/results.rpt
+@$(call estimate-note-met,$(LBIST_PNR_OUT)/synth/synth.log)
 endef
 
 define run-lbist-layout
@@ -271,6 +283,7 @@ $(SYNTH_EXE) --run-record $(LOCKSTEP_SYNTH_OUT)/$(1)/run.json tools/synth.tcl $(
   if [ $$status -ne 0 ]; then \
     grep -E '^(ERROR|Warning: \[SDC)' $(LOCKSTEP_SYNTH_OUT)/$(1)/synth.log; tail -n 5 $(LOCKSTEP_SYNTH_OUT)/$(1)/synth.log; \
   fi; \
+  if [ $$status -eq 0 ]; then $(call estimate-note-met,$(LOCKSTEP_SYNTH_OUT)/$(1)/synth.log); fi; \
   exit $$status
 endef
 
@@ -287,6 +300,7 @@ $(SYNTH_EXE) --run-record $(LOCKSTEP_PNR_OUT)/synth/run.json tools/synth.tcl $(L
   > $(LOCKSTEP_PNR_OUT)/synth/synth.log 2>&1 || \
   { grep -E '^(ERROR|Warning)' $(LOCKSTEP_PNR_OUT)/synth/synth.log; tail -n 5 $(LOCKSTEP_PNR_OUT)/synth/synth.log; exit 1; }
 @grep -v '^#' $(LOCKSTEP_PNR_OUT)/synth/results.rpt
+@$(call estimate-note-met,$(LOCKSTEP_PNR_OUT)/synth/synth.log)
 endef
 
 define run-lockstep-layout
