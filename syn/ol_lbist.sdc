@@ -22,22 +22,31 @@ set_clock_groups -physically_exclusive -group test_clk_fast -group test_clk_scan
 
 # synchronizers
 # test_mode_i and the two acknowledges, and scan_en_i with the scan_clk_i edge toggle, reach
-# clk_i only through two-flop synchronizers, so paths into their first flops are not timed.
-set_false_path -to [get_cells -hierarchical {u_in_sync.meta_q* u_occ.u_sync.meta_q*}]
+# clk_i only through two-flop synchronizers, so the D pins of their first flops are not timed.
+# Their reset pins and the path to the second flops are.
+set_false_path -to [get_pins -hierarchical {u_in_sync.meta_q*/D u_occ.u_sync.meta_q*/D}]
 
 # TAP crossing
 # As in ol_mbist, the access word and the returned data cross without a synchronizer, because
 # the handshake holds them steady until they are sampled. They are bounded to one clk_i period
-# with clock latency left out, and only the synchronizers' flops are false paths.
-set tap_sync_cells [get_cells -hierarchical {*u_tap.u_req_sync.* *u_tap.u_ack_sync.* *u_tap.u_rst_sync.*}]
+# with clock latency left out.
 set tap_access_cells [get_cells -hierarchical {*u_tap.write_q* *u_tap.addr_q* *u_tap.wdata_q*}]
 set tap_request_cells [get_cells -hierarchical *u_tap.host_req_q*]
 set tap_result_cells [get_cells -hierarchical {*u_tap.core_error_q* *u_tap.core_rdata_q*}]
 set tap_status_cells [get_cells -hierarchical {*u_tap.error_q* *u_tap.rdata_q*}]
 
-set_false_path -to $tap_sync_cells
 set_max_delay 15.625 -ignore_clock_latency -from $tap_access_cells -to $tap_request_cells
 set_max_delay 15.625 -ignore_clock_latency -from $tap_result_cells -to $tap_status_cells
+
+# The request and the acknowledge reach the D pin of their synchronizer's first flop at any
+# point of the capturing clock's cycle, and the core reset is released at the reset pin of the
+# first flop of the TCK reset synchronizer at any point of a TCK cycle. Only these pins are cut,
+# as in ol_mbist.
+set tap_sync_data_pins [get_pins -hierarchical {*u_tap.u_req_sync.meta_q*/D *u_tap.u_ack_sync.meta_q*/D}]
+set tap_sync_reset_pins [get_pins -hierarchical *u_tap.u_rst_sync.meta_q*/RESET_B]
+
+set_false_path -to $tap_sync_data_pins
+set_false_path -to $tap_sync_reset_pins
 
 # external mode crossings
 # Each bound below is one clk_i period with clock latency left out, like the TAP rule, so the

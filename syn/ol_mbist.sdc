@@ -7,18 +7,28 @@ create_clock -name tck_i -period 62.5 [get_ports tck_i]
 # TAP crossing
 # The access word and the returned data cross without a synchronizer, because
 # the handshake holds them steady until they are sampled.
-# They are bounded to one clk_i period with clock latency left out, and only
-# the synchronizers' flops are false paths, so any other path between the
-# clocks is timed as if they were related and shows up in the reports.
-set tap_sync_cells [get_cells -hierarchical {*u_tap.u_req_sync.* *u_tap.u_ack_sync.* *u_tap.u_rst_sync.*}]
+# They are bounded to one clk_i period with clock latency left out. Any other
+# path between the clocks is timed as if they were related, so it shows up in
+# the reports.
 set tap_access_cells [get_cells -hierarchical {*u_tap.write_q* *u_tap.addr_q* *u_tap.wdata_q*}]
 set tap_request_cells [get_cells -hierarchical *u_tap.host_req_q*]
 set tap_result_cells [get_cells -hierarchical {*u_tap.core_error_q* *u_tap.core_rdata_q*}]
 set tap_status_cells [get_cells -hierarchical {*u_tap.error_q* *u_tap.rdata_q*}]
 
-set_false_path -to $tap_sync_cells
 set_max_delay 15.625 -ignore_clock_latency -from $tap_access_cells -to $tap_request_cells
 set_max_delay 15.625 -ignore_clock_latency -from $tap_result_cells -to $tap_status_cells
+
+# TAP synchronizers
+# The request and the acknowledge reach the D pin of their synchronizer's
+# first flop at any point of the capturing clock's cycle, and the core reset
+# is released at the reset pin of the first flop of the TCK reset synchronizer
+# at any point of a TCK cycle. Only these pins are cut. The second flops, the
+# path between the two flops and every other reset pin stay timed.
+set tap_sync_data_pins [get_pins -hierarchical {*u_tap.u_req_sync.meta_q*/D *u_tap.u_ack_sync.meta_q*/D}]
+set tap_sync_reset_pins [get_pins -hierarchical *u_tap.u_rst_sync.meta_q*/RESET_B]
+
+set_false_path -to $tap_sync_data_pins
+set_false_path -to $tap_sync_reset_pins
 
 # port groups
 set jtag_inputs [get_ports {tms_i tdi_i trst_ni}]

@@ -59,6 +59,7 @@ def main():
     clocks = {}
     corners = {}
     crossings = {}
+    synchronizers = {}
     counts = {}
     gaps = []
     for line in lines:
@@ -68,6 +69,8 @@ def main():
             corners[match[1]] = (match[2], match[3])
         elif match := re.fullmatch(r"crossing (\S+) (\S+) (\S+) setup (\S+) hold (\S+)", line):
             crossings[(match[1], match[2], match[3])] = (match[4], match[5])
+        elif match := re.fullmatch(r"synchronizer (\S+) setup (\S+) hold (\S+)", line):
+            synchronizers[match[1]] = (match[2], match[3])
         elif match := re.fullmatch(r"(constraint gaps|unrouted nets) (\d+)", line):
             counts[match[1]] = int(match[2])
         elif match := re.fullmatch(r"constraint gap: (.*)", line):
@@ -100,6 +103,15 @@ def main():
                     continue
                 for kind, value in zip(("setup", "hold"), crossings[key]):
                     slack(value, f"{launch} to {capture} {kind}, {corner} (ns)")
+
+        # Every layout has synchronizers, so a corner without a timed path between their two
+        # flops fails.
+        for corner in CORNERS:
+            if corner not in synchronizers:
+                failures.append(f"no synchronizer figures at {corner}")
+                continue
+            for kind, value in zip(("setup", "hold"), synchronizers[corner]):
+                slack(value, f"synchronizer {kind}, {corner} (ns)")
 
         # Gap lines come as a warning followed by the names it applies to. A warning with no
         # names under it fails too, so that a layout with no accepted gaps fails on any gap.

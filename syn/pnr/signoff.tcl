@@ -49,6 +49,21 @@ foreach corner $::env(CORNERS) {
 }
 close $crossing_report
 
+# first to second flop of every two-flop synchronizer
+set sync_pair [list -from [get_cells -hierarchical *.meta_q*] -to [get_cells -hierarchical *.sync_q*]]
+set sync_report [open $::env(REPORTS_DIR)/6_synchronizer.rpt w]
+foreach corner $::env(CORNERS) {
+  puts $report [format "synchronizer %s setup %s hold %s" $corner \
+    [worst_slack max $corner {*}$sync_pair] [worst_slack min $corner {*}$sync_pair]]
+  with_output_to_variable paths {
+    report_checks -path_delay min_max -scenes $corner -group_path_count 100 -format end -digits 4 \
+      {*}$sync_pair
+    report_checks -path_delay min_max -scenes $corner -digits 4 {*}$sync_pair
+  }
+  puts $sync_report "Corner $corner\n$paths"
+}
+close $sync_report
+
 # Every port needs both a min and a max delay, and every endpoint a check.
 with_output_to_variable gaps {
   check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops
