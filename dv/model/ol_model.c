@@ -1794,7 +1794,8 @@ int olm_repair_word(int mem, int index)
 /* A free-row software repair of a memory in service. The row's words are read through the old
    mapping and written back through the new one, which is what the repair window does and what
    the slide or close does when the row sits in the live in-field window. Returns the entry
-   taken, -1 when both are in use, or -2 when an enabled entry already names the row. */
+   taken, -1 when both are in use, or else -2 when an enabled entry already names the row. The
+   repair interrupt follows -1 alone, so a row named while both entries are in use gives -1. */
 int olm_sw_repair_free(int mem, int row)
 {
   struct memory *target;
@@ -1812,12 +1813,12 @@ int olm_sw_repair_free(int mem, int row)
     model_error("olm_sw_repair_free: row 0x%x is outside memory %d", row, mem);
     return -1;
   }
-  if (entry_naming(target, row) >= 0) {
-    return -2;
-  }
   k = free_entry(target);
   if (k < 0) {
     return -1;
+  }
+  if (entry_naming(target, row) >= 0) {
+    return -2;
   }
   columns = 1 << target->col_bits;
   first = row << target->col_bits;

@@ -941,6 +941,7 @@ static void test_soft_repair(void)
   expect("row already in a spare", olm_sw_repair_free(0, 5), -2);
   expect("second free row", olm_sw_repair_free(0, 9), 1);
   expect("no free row", olm_sw_repair_free(0, 11), -1);
+  expect("row in a spare with no free row", olm_sw_repair_free(0, 9), -1);
   expect("software repair register", olm_repair_word(0, 0), 0x02013005);
 }
 
