@@ -2,8 +2,9 @@
 // Update-DR of an access word with its valid bit set raises a request level on TCK, which a
 // four-phase handshake carries into the core clock domain. The core side presents the access to
 // the register file and returns the result with the acknowledge, and a later Capture-DR shows it.
-// The TCK side of the crossing is reset by the core reset, never by TRST, so a TAP reset cannot
-// cut an access in half.
+// The request on the TCK side is reset by the core reset, never by TRST, and its fields copy shift
+// stages that TRST does not clear, so a TAP reset at the update edge starts either the whole
+// access or none of it.
 
 `include "ol_assert.svh"
 
@@ -159,7 +160,7 @@ module ol_tap
       .data_o(tck_rst_n)
   );
 
-  // The access status is lost on either reset, while the request itself survives TRST.
+  // The access flags are lost on either reset, while the request itself survives TRST.
   assign status_rst_n = trst_ni & tck_rst_n;
 
   // Data registers
@@ -171,10 +172,10 @@ module ol_tap
   assign idcode = {VERSION, PART, 2'b00, strap_i, JEDEC_MANUF, 1'b1};
   assign update_word = access_word_t'(dr_q);
 
-  always_ff @(posedge tck_i or negedge trst_ni) begin
-    if (!trst_ni) begin
-      dr_q <= '0;
-    end else if (state_q == TAP_CAPTURE_DR) begin
+  // The shift stages have no reset, because Capture-DR loads every stage before a shift or an
+  // update reads it. A TRST clear here could reach the access fields half done at the update edge.
+  always_ff @(posedge tck_i) begin
+    if (state_q == TAP_CAPTURE_DR) begin
       unique case (dr_sel)
         DR_IDCODE: dr_q <= ACCESS_DR_W'(idcode);
         DR_ACCESS: dr_q <= capture;
@@ -224,17 +225,22 @@ module ol_tap
 
   always_ff @(negedge tck_i or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
-      req_q   <= 1'b0;
-      write_q <= 1'b0;
-      addr_q  <= '0;
-      wdata_q <= '0;
+      req_q <= 1'b0;
     end else if (start) begin
-      req_q   <= 1'b1;
+      req_q <= 1'b1;
+    end else if (finish) begin
+      req_q <= 1'b0;
+    end
+  end
+
+  // The fields follow the shift stages until the request is up, so they load in the same edge as
+  // the request without any term that TRST clears. A TRST at that edge can then catch only the
+  // request bit, and the access runs whole or not at all.
+  always_ff @(negedge tck_i) begin
+    if (!busy) begin
       write_q <= update_word.write;
       addr_q  <= update_word.addr;
       wdata_q <= update_word.wdata;
-    end else if (finish) begin
-      req_q <= 1'b0;
     end
   end
 
@@ -262,8 +268,6 @@ module ol_tap
       keep_q <= 1'b0;
       ready_q <= 1'b0;
       overrun_q <= 1'b0;
-      error_q <= 1'b0;
-      rdata_q <= '0;
     end else begin
       if (start) begin
         keep_q  <= 1'b1;
@@ -272,8 +276,6 @@ module ol_tap
         keep_q <= 1'b0;
         if (keep_q) begin
           ready_q <= 1'b1;
-          error_q <= core_error_q;
-          rdata_q <= core_rdata_q;
         end
       end
 
@@ -282,6 +284,15 @@ module ol_tap
       end else if (captured_q) begin
         overrun_q <= 1'b0;
       end
+    end
+  end
+
+  // The result has no reset and counts only while ready_q is set. A core reset that meets a
+  // Capture-DR then catches single flag bits, never a half-cleared result.
+  always_ff @(negedge tck_i) begin
+    if (finish && keep_q) begin
+      error_q <= core_error_q;
+      rdata_q <= core_rdata_q;
     end
   end
 
@@ -355,6 +366,9 @@ module ol_tap
 
   `OL_ASSERT(a_req_until_ack, req_q && !ack_sync |=> req_q, tck_n, tck_rst_n)
   `OL_ASSERT(a_data_stable, req_q |=> $stable({write_q, addr_q, wdata_q}), tck_n, tck_rst_n)
+  `OL_ASSERT(a_data_with_req,
+             $rose(req_q) |-> {write_q, addr_q, wdata_q} ==
+                 $past({update_word.write, update_word.addr, update_word.wdata}), tck_n, tck_rst_n)
   `OL_ASSERT(a_no_req_before_ack_low, !req_q && ack_sync |=> !req_q, tck_n, tck_rst_n)
   `OL_ASSERT(a_ready_not_busy, ready_q |-> !req_q, tck_n, status_rst_n)
   `OL_ASSERT(a_tdo_en_shift, tdo_en_o == (state_q inside {TAP_SHIFT_DR, TAP_SHIFT_IR}), tck_i,
