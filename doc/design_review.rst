@@ -109,9 +109,12 @@ the verification document, and the known-issues list for tests not yet written o
      - ``trst_ni`` shortly after an Update-DR resets the crossing, so a completed access is lost
        or runs with reset data.
      - medium
-     - The crossing's request and data registers are reset by the core reset synchronized into
-       TCK, not by ``trst_ni``.
-     - ``jtag_trst_offsets``
+     - The crossing's request is reset by the core reset synchronized into TCK, not by
+       ``trst_ni``. Its address and data copy shift stages that ``trst_ni`` does not clear, so a
+       TAP reset at the update edge can catch only the request bit, and the access runs whole or
+       not at all.
+     - ``jtag_trst_offsets`` (the ordered cases only, since zero-delay simulation cannot place
+       ``trst_ni`` inside the edge's setup and hold window)
    * - R2-1
      - A BIRA run sees only the fails not already repaired, reports a memory with three bad rows
        as repairable, and loading its assignment drops an old repair.
