@@ -271,6 +271,13 @@ through masks by kind (clear, skipped, cancelled, aborted, judged) and the walk 
 write port, and the BIRA bookkeeping. ``ol_sched`` itself holds the choice of run and the batch
 sequence.
 
+The fuse box has no reset from the block and answers every request it has taken, so
+``ol_repair`` keeps the request in two copies, one reset by each core reset. ``fuse_req_o`` is
+their OR, and after its own reset a copy takes the other one back, so only both resets at once
+drop a request. The sequencer takes an acknowledge only in ``ST_FUSE_REQ``, which it enters from
+a free port. The answer to a request from before a controller reset therefore only clears the
+copies, and ``ST_IDLE`` starts nothing until it has come.
+
 After a controller reset ``ol_repair`` has an empty image. As soon as it is idle and no collar
 waits for a boot load, it runs a scan: one capture and one rotation with no target, which fills
 the image from the bits that pass. A due boot load refreshes the image the same way, so no scan
@@ -438,9 +445,11 @@ takes the new field at the update. ``make formal`` proves this in a harness of t
 
 Row repairs of memories in service use one more operation. The walk holds ``row_req_i`` (memory
 and row) until ``row_done_o`` pulses with ``row_result_o``. ``ol_repair`` decides from the image
-when it takes the request: ``ROW_IN_SPARE`` if an enabled entry already names the row (compared
-on the memory's own row bits), otherwise ``ROW_TAKEN`` with the lowest free entry, otherwise
-``ROW_NO_FREE``. For ``ROW_TAKEN`` it runs a capture and a rotation with the memory as the only
+when it takes the request: ``ROW_NO_FREE`` if both entries are enabled, otherwise ``ROW_IN_SPARE``
+if an enabled entry already names the row (compared on the memory's own row bits), otherwise
+``ROW_TAKEN`` with the lowest free entry. A software request for a claimed or dirty memory goes
+through the same function (``choose_row``), so both paths refuse and raise the repair event
+alike. For ``ROW_TAKEN`` it runs a capture and a rotation with the memory as the only
 target, and the assertion ``a_image_tracks_chain`` compares the captured bits of that memory with
 the image the decision came from. The other two results go straight to ``ST_FINISH`` without a
 chain operation, so a walk over a column that cannot be repaired costs no rotation per window. The update is cancelled, and the

@@ -700,7 +700,12 @@ before ``STATUS[13:12]`` shows done. A boot load changes them in the cycle ``fun
 rises.
 
 The fuse box interface is a request held high with a stable word address until a one-cycle
-acknowledge carries the data. The request then drops for at least one cycle.
+acknowledge carries the data. The request then drops for at least one cycle. A request stays
+high with its address through a reset of ``rst_ni`` alone or of ``mem_rst_ni`` alone, until its
+acknowledge. After a controller reset the controller raises no request of its own until an
+acknowledge still owed to an earlier request has come, and it takes that acknowledge as no word.
+Both inputs low together, as at power-up, drop a request in flight, so the fuse box must be
+reset whenever both are low together.
 
 Software repair
 ~~~~~~~~~~~~~~~

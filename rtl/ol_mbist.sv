@@ -721,6 +721,7 @@ module ol_mbist
   ) u_repair (
       .clk_i         (clk_i),
       .rst_ni        (ctrl_rst_n),
+      .mem_rst_ni    (mem_rst_n),
       .mem_iso_i     (mem_iso),
       .fuse_req_o    (fuse_req_o),
       .fuse_addr_o   (fuse_addr_o),

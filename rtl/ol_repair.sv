@@ -18,6 +18,7 @@ module ol_repair
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic mem_rst_ni,
     input logic mem_iso_i,
 
     // Fuse box
@@ -147,6 +148,32 @@ module ol_repair
       entry = row_entry(1'b1, 1'b1, row);
     end
     return entry;
+  endfunction
+
+  // Free-row request: no entry when both are enabled, none for a row that an enabled entry
+  // already names, and otherwise the lowest free entry. The collar compares only the row bits.
+  typedef struct packed {
+    row_result_e result;
+    entry_t      entry;
+  } row_choice_t;
+
+  function automatic row_choice_t choose_row(input logic row0_en, input logic [MAX_ROW_W-1:0] row0,
+                                             input logic row1_en, input logic [MAX_ROW_W-1:0] row1,
+                                             input logic [MAX_ROW_W-1:0] row,
+                                             input logic [MEM_IDX_W-1:0] mem);
+    row_choice_t                 choice;
+    logic        [MAX_ROW_W-1:0] row_bits;
+    row_bits = row_mask(mem);
+    choice.result = ROW_TAKEN;
+    choice.entry = '0;
+    if (row0_en && row1_en) begin
+      choice.result = ROW_NO_FREE;
+    end else if ((row0_en && (row0 & row_bits) == row) || (row1_en && (row1 & row_bits) == row)) begin
+      choice.result = ROW_IN_SPARE;
+    end else begin
+      choice.entry = free_row_entry(row0_en, row1_en, row);
+    end
+    return choice;
   endfunction
 
   // Fuse record check and decode
@@ -280,6 +307,35 @@ module ol_repair
   assign image_hold = pad || op_q inside {OP_SOFT, OP_ROW} || (op_q == OP_BIRA && slot_target);
   assign sw_image   = (image_q[soft_mem_q] & ~sw_field_q) | (sw_bits_q & sw_field_q);
 
+  // Free-row choices of a row repair and of a software request for a claimed or dirty memory,
+  // both from the image
+  repair_t     row_image;
+  repair_t     sw_row_image;
+  logic        unused_image_io;
+  row_choice_t row_choice;
+  row_choice_t sw_choice;
+
+  assign row_image = image_q[row_req_i.mem];
+  assign sw_row_image = image_q[sw_req_q.mem];
+  assign unused_image_io = ^{row_image.io_en, row_image.io_idx, sw_row_image.io_en,
+                             sw_row_image.io_idx};
+  assign row_choice = choose_row(
+      row_image.row0_en,
+      row_image.row0,
+      row_image.row1_en,
+      row_image.row1,
+      row_req_i.row,
+      row_req_i.mem
+  );
+  assign sw_choice = choose_row(
+      sw_row_image.row0_en,
+      sw_row_image.row0,
+      sw_row_image.row1_en,
+      sw_row_image.row1,
+      sw_req_q.value,
+      sw_req_q.mem
+  );
+
   // New entry of a software request
   entry_t sw_entry;
 
@@ -292,48 +348,33 @@ module ol_repair
         sw_entry.field.io_en  = 1'b1;
         sw_entry.field.io_idx = '1;
       end
-      REP_ROW_ANY: begin
-        sw_entry = free_row_entry(image_q[sw_req_q.mem].row0_en, image_q[sw_req_q.mem].row1_en,
-                                  sw_req_q.value);
-      end
+      REP_ROW_ANY: sw_entry = sw_choice.entry;
       default: sw_entry = row_entry(sw_req_q.target == REP_ROW1, sw_req_q.enable, sw_req_q.value);
     endcase
   end
 
-  // Row repair of a memory in service: a row that an enabled entry already names is in a spare
-  // row, and otherwise the lowest free entry takes it.
-  repair_t                     row_image;
-  logic        [MAX_ROW_W-1:0] row_bits_mask;
-  logic                        row_named;
-  entry_t                      row_free;
-  row_result_e                 row_choice;
-  entry_t                      row_entry_new;
-  logic                        unused_row_image;
+  // Fuse request
+  // The fuse box has no reset from us and answers every request it has taken, so a request stays
+  // up through a reset of either side until its acknowledge. We keep it in both reset domains,
+  // and after its own reset each copy takes the other one back. The sequencer takes an
+  // acknowledge only in ST_FUSE_REQ, which it enters from a free port, so the answer to a request
+  // from before our reset only clears the copies, and nothing starts until it has come.
+  logic                   fuse_raise;
+  logic                   fuse_owed_ctrl_q;
+  logic                   fuse_owed_mem_q;
+  logic [FUSE_ADDR_W-1:0] fuse_addr_ctrl_q;
+  logic [FUSE_ADDR_W-1:0] fuse_addr_mem_q;
+  logic                   fuse_owed;
+  logic [FUSE_ADDR_W-1:0] fuse_owed_addr;
+  logic                   fuse_take;
 
-  assign row_image = image_q[row_req_i.mem];
-  assign unused_row_image = ^{row_image.io_en, row_image.io_idx};
-  assign row_bits_mask = row_mask(row_req_i.mem);
-  assign row_named = (row_image.row0_en && (row_image.row0 & row_bits_mask) == row_req_i.row) ||
-      (row_image.row1_en && (row_image.row1 & row_bits_mask) == row_req_i.row);
-
-  assign row_free = free_row_entry(row_image.row0_en, row_image.row1_en, row_req_i.row);
-
-  always_comb begin
-    row_entry_new = '0;
-    if (row_named) begin
-      row_choice = ROW_IN_SPARE;
-    end else if (row_free.field != '0) begin
-      row_choice = ROW_TAKEN;
-      row_entry_new = row_free;
-    end else begin
-      row_choice = ROW_NO_FREE;
-    end
-  end
+  assign fuse_owed = fuse_owed_ctrl_q || fuse_owed_mem_q;
+  assign fuse_owed_addr = fuse_owed_ctrl_q ? fuse_addr_ctrl_q : fuse_addr_mem_q;
+  assign fuse_take = state_q == ST_FUSE_REQ && fuse_ack_i;
 
   // Sequencer
   logic [MAX_MEMS-1:0] boot_targets;
   logic                sw_ready;
-  logic                sw_exhausted;
 
   assign boot_targets = ~loaded_i & MEMS_USED;
   assign sw_ready = mem_offline_i[sw_req_q.mem] && loaded_i[sw_req_q.mem] &&
@@ -367,8 +408,6 @@ module ol_repair
 
   assign sw_in_service = !mem_offline_i[sw_in.mem] && sw_in.target == REP_ROW_ANY &&
       loaded_i[sw_in.mem] && MEMS_USED[sw_in.mem] && !over_budget_i[sw_in.mem];
-  assign sw_exhausted = sw_req_q.target == REP_ROW_ANY && image_q[sw_req_q.mem].row0_en &&
-      image_q[sw_req_q.mem].row1_en;
 
   always_comb begin
     state_d = state_q;
@@ -449,7 +488,9 @@ module ol_repair
     unique case (state_q)
       ST_IDLE: begin
         cancel_d = 1'b0;
-        if (boot_req_i && boot_targets != '0) begin
+        if (fuse_owed) begin
+          state_d = ST_IDLE;
+        end else if (boot_req_i && boot_targets != '0) begin
           op_d = OP_BOOT;
           target_d = boot_targets;
           fuse_left_d = boot_targets;
@@ -467,15 +508,15 @@ module ol_repair
         end else if (row_req_i.valid && !row_done_o) begin
           op_d = OP_ROW;
           target_d = '0;
-          target_d[row_req_i.mem] = row_choice == ROW_TAKEN;
+          target_d[row_req_i.mem] = row_choice.result == ROW_TAKEN;
           soft_mem_d = row_req_i.mem;
-          row_result_d = row_choice;
+          row_result_d = row_choice.result;
           row_svc_d = row_svc_i;
-          sw_bits_d = row_entry_new.bits;
-          sw_field_d = row_entry_new.field;
+          sw_bits_d = row_choice.entry.bits;
+          sw_field_d = row_choice.entry.field;
           // A row that takes no spare is answered without a chain operation, so a walk over a
           // memory whose fails cannot be repaired keeps its time.
-          state_d = row_choice == ROW_TAKEN ? ST_CAPTURE : ST_FINISH;
+          state_d = row_choice.result == ROW_TAKEN ? ST_CAPTURE : ST_FINISH;
         end else if (sw_pend_q && !sw_svc_q && !mem_busy_i[sw_req_q.mem]) begin
           if (!sw_ready) begin
             sw_pend_d   = 1'b0;
@@ -484,10 +525,10 @@ module ol_repair
             op_d = OP_SCAN;
             target_d = '0;
             state_d = ST_CAPTURE;
-          end else if (sw_exhausted) begin
+          end else if (sw_req_q.target == REP_ROW_ANY && sw_choice.result != ROW_TAKEN) begin
             sw_pend_d = 1'b0;
             sw_result_d = REP_ST_REFUSED;
-            repair_event_d = 1'b1;
+            repair_event_d = sw_choice.result == ROW_NO_FREE;
           end else begin
             op_d = OP_SOFT;
             target_d = '0;
@@ -501,7 +542,7 @@ module ol_repair
       end
 
       ST_FUSE_REQ: begin
-        if (fuse_ack_i) begin
+        if (fuse_take) begin
           if (!fuse_word_q) begin
             word0_d = fuse_data_i;
             fuse_word_d = 1'b1;
@@ -635,6 +676,29 @@ module ol_repair
     end
   end
 
+  // The copies of the fuse request
+  assign fuse_raise = state_d == ST_FUSE_REQ && state_q != ST_FUSE_REQ;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fuse_owed_ctrl_q <= 1'b0;
+      fuse_addr_ctrl_q <= '0;
+    end else begin
+      fuse_owed_ctrl_q <= fuse_raise || (fuse_owed && !fuse_ack_i);
+      fuse_addr_ctrl_q <= fuse_raise ? {fuse_mem_d, fuse_word_d} : fuse_owed_addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge mem_rst_ni) begin
+    if (!mem_rst_ni) begin
+      fuse_owed_mem_q <= 1'b0;
+      fuse_addr_mem_q <= '0;
+    end else begin
+      fuse_owed_mem_q <= fuse_raise || (fuse_owed && !fuse_ack_i);
+      fuse_addr_mem_q <= fuse_raise ? {fuse_mem_d, fuse_word_d} : fuse_owed_addr;
+    end
+  end
+
   // Chain strobes and the delayed sequencer
   // The strobes leave registers cleared while the collars are isolated, so no strobe in flight
   // reaches a collar after its reset.
@@ -674,7 +738,7 @@ module ol_repair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       image_q <= '0;
-    end else if (state_q == ST_FUSE_REQ && fuse_ack_i && fuse_word_q) begin
+    end else if (fuse_take && fuse_word_q) begin
       image_q[fuse_mem_q] <= record_ok(word0_q, fuse_data_i) ?
           record_repair(word0_q, fuse_data_i[0]) : '0;
     end else if (step.shift && !image_hold) begin
@@ -691,8 +755,8 @@ module ol_repair
   end
 
   // Outputs
-  assign fuse_req_o = state_q == ST_FUSE_REQ;
-  assign fuse_addr_o = {fuse_mem_q, fuse_word_q};
+  assign fuse_req_o = fuse_owed;
+  assign fuse_addr_o = fuse_owed_addr;
   assign boot_busy_o = op_q == OP_BOOT && state_q != ST_IDLE;
   assign boot_done_o = op_q == OP_BOOT && state_q == ST_FINISH && !cancel_q;
   assign bira_done_o = op_q == OP_BIRA && state_q == ST_FINISH && !cancel_q;
@@ -749,10 +813,30 @@ module ol_repair
     end
   end
 
+  // The fuse handshake holds through a reset of either side, and only both at once end it.
+  logic fuse_port_up;
+  logic fuse_free_seen_q;
+
+  assign fuse_port_up = rst_ni || mem_rst_ni;
+
+  // The port has been low since our reset, so the request it carries now is our own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fuse_free_seen_q <= 1'b0;
+    end else if (!fuse_req_o) begin
+      fuse_free_seen_q <= 1'b1;
+    end
+  end
+
   `OL_ASSERT(a_fuse_hold, fuse_req_o && !fuse_ack_i |=> fuse_req_o && $stable(fuse_addr_o), clk_i,
-             rst_ni)
-  `OL_ASSERT(a_fuse_ack_req, fuse_ack_i |-> fuse_req_o, clk_i, rst_ni)
-  `OL_ASSERT(a_fuse_gap, fuse_ack_i |=> !fuse_req_o, clk_i, rst_ni)
+             fuse_port_up)
+  `OL_ASSERT(a_fuse_ack_req, fuse_ack_i |-> fuse_req_o, clk_i, fuse_port_up)
+  `OL_ASSERT(a_fuse_gap, fuse_ack_i |=> !fuse_req_o, clk_i, fuse_port_up)
+  `OL_ASSERT(a_fuse_take_own, fuse_take |-> fuse_free_seen_q, clk_i, rst_ni)
+  `OL_ASSERT(a_fuse_own_held, state_q == ST_FUSE_REQ |-> fuse_owed_ctrl_q, clk_i, rst_ni)
+  `OL_ASSERT(a_fuse_copies,
+             fuse_owed_ctrl_q && fuse_owed_mem_q |-> fuse_addr_ctrl_q == fuse_addr_mem_q, clk_i,
+             rst_ni && mem_rst_ni)
   `OL_ASSERT(a_fuse_idle_chain, !(fuse_req_o && (chain_o.shift || chain_o.capture)), clk_i, rst_ni)
   `OL_ASSERT(a_capture_once, state_q == ST_CAPTURE |-> !op_open_q, clk_i, rst_ni)
   `OL_ASSERT(a_chain_one_op, !(chain_o.shift && chain_o.capture), clk_i, rst_ni)

@@ -207,6 +207,7 @@ module ol_repair_image_formal
   ) u_repair (
       .clk_i         (clk_i),
       .rst_ni        (ctrl_rst_ni),
+      .mem_rst_ni    (mem_rst_ni),
       .mem_iso_i     (mem_iso_i),
       .fuse_req_o    (fuse_req),
       .fuse_addr_o   (fuse_addr),
@@ -320,7 +321,7 @@ module ol_repair_image_formal
   always_ff @(posedge clk_i or negedge ctrl_rst_ni) begin
     if (!ctrl_rst_ni) begin
       reference_q <= '0;
-    end else if (fuse_req && fuse_ack_i && u_repair.fuse_word_q) begin
+    end else if (state == ST_FUSE_REQ && fuse_ack_i && u_repair.fuse_word_q) begin
       reference_q[u_repair.fuse_mem_q] <= fuse_record(u_repair.word0_q, fuse_data_i);
     end else if (step_shift && !hold_before) begin
       reference_q[step_slot] <= repair_t'(reference_span);
