@@ -15,8 +15,13 @@ module ol_fuse_model (
   // Initialized in the declaration, so that set_word at time zero is never undone
   logic [31:0] words_q [WORDS] = '{default: '0};
   logic        busy_q;
+  logic [4:0]  addr_q;
   int          remaining_q;
   int          latency_q;
+
+  // Latency range in cycles, drawn from at reset and after every acknowledge
+  int min_latency = 1;
+  int max_latency = MAX_LATENCY;
 
   function automatic void set_word(int index, logic [31:0] data);
     if (index < 0 || index >= WORDS) begin
@@ -25,14 +30,25 @@ module ol_fuse_model (
     words_q[index] = data;
   endfunction
 
+  function automatic void set_latency(int low, int high);
+    if (low < 1 || high < low) begin
+      $fatal(1, "ol_fuse_model: latency %0d to %0d", low, high);
+    end
+    min_latency = low;
+    max_latency = high;
+  endfunction
+
   // The latency counts from the first cycle the request is seen to the ack cycle, and is drawn
   // one request ahead so that a latency of one needs no combinational ack. Outside the ack cycle
-  // the data lines carry noise, so a requester that samples them early is caught.
+  // the data lines carry noise, so a requester that samples them early is caught. The box
+  // answers the word it took with the request, and finishes a request that was taken even when
+  // the requester has dropped it since.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
+      addr_q <= '0;
       remaining_q <= 0;
-      latency_q <= int'($urandom_range(MAX_LATENCY, 1));
+      latency_q <= int'($urandom_range(max_latency, min_latency));
       ack_o <= 1'b0;
       data_o <= '0;
     end else begin
@@ -40,15 +56,16 @@ module ol_fuse_model (
       data_o <= $urandom();
       if (ack_o) begin
         busy_q <= 1'b0;
-        latency_q <= int'($urandom_range(MAX_LATENCY, 1));
+        latency_q <= int'($urandom_range(max_latency, min_latency));
       end else if (busy_q) begin
         if (remaining_q == 0) begin
           ack_o <= 1'b1;
-          data_o <= words_q[addr_i];
+          data_o <= words_q[addr_q];
         end else begin
           remaining_q <= remaining_q - 1;
         end
       end else if (req_i) begin
+        addr_q <= addr_i;
         if (latency_q == 1) begin
           ack_o <= 1'b1;
           data_o <= words_q[addr_i];

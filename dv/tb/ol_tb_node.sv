@@ -167,17 +167,20 @@ module ol_tb_node #(
     .mem_rep_io_o(mem_rep_io)
   );
 
-  // The fuse box is reset with the controller, which is the only way a request can drop before
-  // its acknowledge. It follows the internal reset as the specification times it: the fourth
-  // rising edge after rst_ni falls alone, at once when both core resets fall together, and the
-  // third edge after the release.
+  // By default the fuse box is reset with the controller. It follows the internal reset as the
+  // specification times it: the fourth rising edge after rst_ni falls alone, at once when both
+  // core resets fall together, and the third edge after the release. A test that clears
+  // fuse_reset_with_rst before power-up gets a box that only both core resets low together
+  // reset, which is all the specification asks of a fuse box.
   logic fuse_rst_n = 1'b0;
+  bit fuse_reset_with_rst = 1'b1;
 
   initial forever begin
     wait (rst_n);
     repeat (3) @(posedge clk);
     #1ps fuse_rst_n = 1'b1;
-    @(negedge rst_n);
+    if (fuse_reset_with_rst) @(negedge rst_n);
+    else wait (!rst_n && !mem_rst_n);
     if (mem_rst_n) begin
       repeat (4) @(posedge clk);
       #1ps;
