@@ -256,8 +256,9 @@ memory becomes dirty, because the test has overwritten it. The collar moves to d
 cycles after ``MEM_STATUS`` first shows dirty, and until then it still refuses writes. Dirty
 memories accept functional writes and refuse reads until software writes ``RELEASE``, which
 returns them to service from the ``R + 3``-th cycle after the APB access cycle of the write. A
-``RELEASE`` that completes before ``rst_ni`` falls always takes effect. A memory claimed when the
-controller reset asserts becomes dirty once the controller is out of reset. Every refused request
+``RELEASE`` that completes before ``rst_ni`` falls takes effect, unless it still waits (as
+described below) when ``rst_ni`` falls. A memory claimed when the controller reset asserts becomes
+dirty once the controller is out of reset. Every refused request
 sets the memory's bit in ``REFUSED``, ``S + 3`` cycles after the cycle in which ``func_err_o`` is
 high, where ``S`` is the memory's return stages (``GEOM[m].rsp_stages``). This holds also for a
 request refused just before ``mem_rst_ni`` falls.
@@ -277,8 +278,13 @@ rises. This holds also when a memory is claimed again right after its last batch
 always shown before offline. After ``mem_rst_ni`` falls, the memory shows repairing from the
 fifth cycle on, whatever the controller had sent to the collar just before. After ``rst_ni`` the controller needs four cycles after the release
 of its internal reset to read the collars' state, and until then ``MEM_STATUS`` shows 0 for
-every memory and the boot-pending bit of ``STATUS`` is clear. A ``RELEASE`` written in those
-cycles takes effect ``R + 3`` cycles after the fourth. Where more than one row applies,
+every memory and the boot-pending bit of ``STATUS`` is clear. A ``RELEASE`` of a dirty memory
+written in those cycles takes effect ``R + 3`` cycles after the fourth. A memory that was claimed
+when the controller reset asserted shows claimed from the fifth to the eighth cycle after the
+release of the internal reset, and dirty from the ninth. A ``RELEASE`` of that memory written
+from the first of those cycles to the eighth waits, and takes effect as one written in the
+eighth: ``MEM_STATUS`` shows dirty for one cycle and service from the tenth, and reads are served
+from ``R + 3`` cycles after the eighth. Where more than one row applies,
 the first one in the table is shown.
 
 .. list-table::

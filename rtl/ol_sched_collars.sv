@@ -82,9 +82,13 @@ module ol_sched_collars
   assign view_valid = (view_wait_q == '0);
 
   // Release of dirty memories outside the batch
-  // A release written before the view is valid waits for it.
+  // A release written before the view is valid waits for it. A collar claimed through a
+  // controller reset moves to dirty only at the end of the resynchronization, so a release for
+  // such a collar waits for that move, whether it was written before the view was valid or after.
+  // A batch or a collar reset drops a waiting release.
   logic [MAX_MEMS-1:0] release_d;
   logic [MAX_MEMS-1:0] release_q;
+  logic [MAX_MEMS-1:0] release_wait_d;
   logic [MAX_MEMS-1:0] release_wait_q;
   logic [MAX_MEMS-1:0] release_req;
 
@@ -204,6 +208,8 @@ module ol_sched_collars
   assign boot_want_o = boot_want_q;
 
   assign release_d = release_req & mode_dirty & ~batch_i & ~claim_next_i;
+  assign release_wait_d = !view_valid ? release_wait_q | release_i :
+      release_req & mode_claimed & ~batch_i & {MAX_MEMS{~mem_iso_i}};
 
   // Memory state
   mem_state_e [MAX_MEMS-1:0] mem_state_d;
@@ -240,7 +246,7 @@ module ol_sched_collars
       mem_state_q <= {MAX_MEMS{MS_SERVICE}};
     end else begin
       release_q <= release_d;
-      release_wait_q <= view_valid ? '0 : release_wait_q | release_i;
+      release_wait_q <= release_wait_d;
       mem_state_q <= mem_state_d;
     end
   end
@@ -300,5 +306,24 @@ module ol_sched_collars
   `OL_ASSERT(a_ready_view_valid, ready_o |-> view_valid, clk_i, rst_ni)
   `OL_ASSERT(a_ready_not_isolated, ready_o |-> !$past(mem_iso_i), clk_i, rst_ni)
   `OL_ASSERT_KNOWN(a_known_ctrl, collar_ctrl_o, clk_i, rst_ni)
+
+  // Waiting release
+  // Once the view is valid a release waits only for a collar claimed outside a batch, and the
+  // collar's move to dirty takes it. It never meets a batch and never outlives that move or a
+  // collar reset.
+  logic [MAX_MEMS-1:0] wait_ends;
+
+  assign wait_ends = finish_i | {MAX_MEMS{mem_iso_i}};
+
+  `OL_ASSERT(a_release_wait_outside_batch,
+             (release_wait_q & (batch_i | claim_i | claim_next_i)) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_release_wait_claimed, !$past(view_valid)
+             || (release_wait_q & ~(mode_claimed | finish_i)) == '0, clk_i, rst_ni)
+  `OL_ASSERT(a_release_wait_taken,
+             view_valid && !mem_iso_i |-> (release_wait_q & finish_i & ~release_d) == '0, clk_i,
+             rst_ni)
+  `OL_ASSERT(a_release_wait_once, !$past(view_valid) || (release_wait_q & $past(wait_ends)) == '0,
+             clk_i, rst_ni)
+  `OL_COVER(c_release_wait_taken, (release_wait_q & finish_i & release_d) != '0, clk_i, rst_ni)
 
 endmodule
