@@ -1213,7 +1213,9 @@ handed to the core through a four-phase request and acknowledge with the data he
 with valid clear starts nothing, so a host can poll. Capture-DR loads: [31:0] read data of the
 last completed access, [32] ready (the last access has completed), [33] overrun (an Update-DR
 with valid set arrived while an access was in flight and was dropped, cleared by this capture),
-[34] error (the last access was refused), [35] the controller is in reset, [45:36] zero.
+[34] error (the last access was refused), [35] the controller is in reset, [45:36] zero. Bits
+[31:0] and [34] count only while [32] is set, and after a TAP or controller reset they are
+undefined until an access completes.
 
 At TCK up to 16 MHz with ``clk_i`` at 64 MHz, the result of an access is ready at a Capture-DR
 that follows its Update-DR after at least 4 TCK cycles in Run-Test/Idle.

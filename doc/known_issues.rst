@@ -141,6 +141,33 @@ Weaknesses
        the ``CMD`` access is tested, but no directed test pops around the start of a logging run
        that waited for an active production or in-field run, or in the cycle of that start.
        Only the ``ol_diag`` proof covers a pop that meets a clear.
+   * - The fuse box must be reset whenever both core resets are low together
+     - A request stays up through either core reset alone, but both inputs low together drop
+       it, and the block may take a moment of overlap, as one input rises while the other
+       falls, as such a reset. A fuse box that then answers a request it had taken would hand
+       that word to the next boot as memory 0's first word. The integrator must reset the box
+       with both inputs, as at power-up.
+   * - A fuse box that never answers stops the controller after ``rst_ni``
+     - After a controller reset ``ol_repair`` waits for the acknowledge still owed to a request
+       from before the reset, and starts no boot load, software repair or soft repair until it
+       comes. There is no time-out, so a broken box leaves every collar unloaded, as it would
+       during any boot.
+   * - A waiting ``RELEASE`` is lost by a second controller reset
+     - A ``RELEASE`` written in the cycles after ``rst_ni`` waits until the controller's view of
+       the collars is valid or, for a memory claimed through the reset, until its move to
+       dirty, up to the eighth cycle after the internal reset's release. A second ``rst_ni`` in
+       that time clears it, and no error tells software. ``MEM_STATUS`` then shows the memory
+       dirty.
+   * - A ``RELEASE`` of a memory claimed through ``rst_ni`` is four cycles later than one of a dirty memory
+     - The collar takes its move to dirty and the release as two controls, and the move is sent
+       at the end of the resynchronization, so reads are served from ``R + 3`` cycles after the
+       eighth cycle after the internal reset's release rather than the fourth. Sending the move
+       earlier and letting the collar take both controls in one cycle would close the gap.
+   * - The TAP reset at the update edge is shown by reasoning only
+     - That ``trst_ni`` inside the setup and hold window of the falling TCK edge that ends
+       Update-DR either starts the whole access or none of it rests on the reset structure of
+       ``ol_tap``. Zero-delay simulation orders the two events, so ``jtag_trst_offsets`` tests
+       the ordered cases only, and no timing simulation or proof of the window is run.
 
 Weaknesses of the logic BIST
 ----------------------------
