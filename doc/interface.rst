@@ -256,9 +256,10 @@ memory becomes dirty, because the test has overwritten it. The collar moves to d
 cycles after ``MEM_STATUS`` first shows dirty, and until then it still refuses writes. Dirty
 memories accept functional writes and refuse reads until software writes ``RELEASE``, which
 returns them to service from the ``R + 3``-th cycle after the APB access cycle of the write. A
-``RELEASE`` that completes before ``rst_ni`` falls takes effect, unless it still waits (as
-described below) when ``rst_ni`` falls. A memory claimed when the controller reset asserts becomes
-dirty once the controller is out of reset. Every refused request
+``RELEASE`` that completes before ``rst_ni`` falls takes effect, unless it still waits for the
+controller's view of the collars, or for a memory claimed through a controller reset to become
+dirty (as described below), when ``rst_ni`` falls. A memory claimed when the controller reset
+asserts becomes dirty after the controller reset, in the cycle given below. Every refused request
 sets the memory's bit in ``REFUSED``, ``S + 3`` cycles after the cycle in which ``func_err_o`` is
 high, where ``S`` is the memory's return stages (``GEOM[m].rsp_stages``). This holds also for a
 request refused just before ``mem_rst_ni`` falls.
@@ -281,10 +282,12 @@ of its internal reset to read the collars' state, and until then ``MEM_STATUS`` 
 every memory and the boot-pending bit of ``STATUS`` is clear. A ``RELEASE`` of a dirty memory
 written in those cycles takes effect ``R + 3`` cycles after the fourth. A memory that was claimed
 when the controller reset asserted shows claimed from the fifth to the eighth cycle after the
-release of the internal reset, and dirty from the ninth. A ``RELEASE`` of that memory written
-from the first of those cycles to the eighth waits, and takes effect as one written in the
-eighth: ``MEM_STATUS`` shows dirty for one cycle and service from the tenth, and reads are served
-from ``R + 3`` cycles after the eighth. Where more than one row applies,
+release of the internal reset, and dirty from the ninth. A ``RELEASE`` of that memory written in
+any cycle from the first after the release of the internal reset to the eighth waits, and takes
+effect as one written in the eighth: ``MEM_STATUS`` shows dirty for one cycle and service from
+the tenth, and reads are served from ``R + 3`` cycles after the eighth. A ``mem_rst_ni`` in that
+time drops a waiting ``RELEASE``. A software repair of the memory whose ``RELEASE`` waits starts
+only after the capture that follows the reset, so it meets the memory in service. Where more than one row applies,
 the first one in the table is shown.
 
 .. list-table::
@@ -299,8 +302,8 @@ the first one in the table is shown.
    * - 3 window
      - the in-field walk is on the memory
    * - 1 claimed
-     - the collar is claimed outside a batch, between a controller reset and the collar's move to
-       dirty
+     - the collar is claimed outside a batch, from the fifth to the eighth cycle after the
+       release of the controller's internal reset
    * - 5 dirty
      - the memory's batch has ended and software has not written ``RELEASE`` for it
    * - 4 repairing
@@ -710,8 +713,12 @@ acknowledge carries the data. The request then drops for at least one cycle. A r
 high with its address through a reset of ``rst_ni`` alone or of ``mem_rst_ni`` alone, until its
 acknowledge. After a controller reset the controller raises no request of its own until an
 acknowledge still owed to an earlier request has come, and it takes that acknowledge as no word.
-Both inputs low together, as at power-up, drop a request in flight, so the fuse box must be
-reset whenever both are low together.
+Through ``mem_rst_ni`` alone the controller takes the acknowledge as the answer to its request,
+and the boot run that the collar reset has cut short starts again after it. A fuse box that
+leaves a reset of its own with the request high takes it as a new request. A reset in which both
+internal resets assert at once (see "Clocks and resets"), as at power-up, drops a request in
+flight. The fuse box must then send no acknowledge for it, so it must either abandon a request
+that falls before its acknowledge or be reset whenever both reset inputs are low together.
 
 Software repair
 ~~~~~~~~~~~~~~~

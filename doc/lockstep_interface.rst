@@ -540,7 +540,7 @@ zero. Reserved bits read as zero.
      - ``FIRST_CYCLE``
      - RO
      - 0
-     - cycle of the first mismatch, counted from ``rst_ni``
+     - cycle in which the first mismatch is flagged (see below)
    * - 0x068
      - ``FIRST_PC``
      - RO
