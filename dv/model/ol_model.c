@@ -1994,10 +1994,10 @@ static void serve_sw_repair(int m)
   if (walk->sw_row < 0 || !row_redirected(m, walk->sw_row)) {
     return;
   }
-  if (entry_naming(mem, walk->sw_row) >= 0) {
-    walk->sw_result = -2;
-  } else if ((k = free_entry(mem)) < 0) {
+  if ((k = free_entry(mem)) < 0) {
     walk->sw_result = -1;
+  } else if (entry_naming(mem, walk->sw_row) >= 0) {
+    walk->sw_result = -2;
   } else {
     mem->row_en[k] = 1;
     mem->row[k] = walk->sw_row;
