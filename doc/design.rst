@@ -272,11 +272,12 @@ write port, and the BIRA bookkeeping. ``ol_sched`` itself holds the choice of ru
 sequence.
 
 The fuse box has no reset from the block and answers every request it has taken, so
-``ol_repair`` keeps the request in two copies, one reset by each core reset. ``fuse_req_o`` is
-their OR, and after its own reset a copy takes the other one back, so only both resets at once
-drop a request. The sequencer takes an acknowledge only in ``ST_FUSE_REQ``, which it enters from
-a free port. The answer to a request from before a controller reset therefore only clears the
-copies, and ``ST_IDLE`` starts nothing until it has come.
+``ol_repair`` keeps the request and its address in a register on the power-up reset, which
+``ol_rst_ctrl`` gives out (``por_rst_no``, both inputs low together). Two copies, one on each
+internal reset, would not do, because the two internal resets overlap when one input falls within
+a few cycles of the other's rise. The sequencer takes an acknowledge only in ``ST_FUSE_REQ``,
+which it enters from a free port. The answer to a request from before a controller reset
+therefore only ends the request, and ``ST_IDLE`` starts nothing until it has come.
 
 After a controller reset ``ol_repair`` has an empty image. As soon as it is idle and no collar
 waits for a boot load, it runs a scan: one capture and one rotation with no target, which fills

@@ -142,11 +142,12 @@ Weaknesses
        that waited for an active production or in-field run, or in the cycle of that start.
        Only the ``ol_diag`` proof covers a pop that meets a clear.
    * - The fuse box must be reset whenever both core resets are low together
-     - A request stays up through either core reset alone, but both inputs low together drop
-       it, and the block may take a moment of overlap, as one input rises while the other
-       falls, as such a reset. A fuse box that then answers a request it had taken would hand
-       that word to the next boot as memory 0's first word. The integrator must reset the box
-       with both inputs, as at power-up.
+     - A request stays up through every reset of either input, but both inputs low together
+       may drop it, even for a moment as one input rises while the other falls, because only
+       the power-up reset clears it. A fuse box that then answers a request it had taken would
+       hand that word to the next boot as memory 0's first word. The box must abandon a request
+       that falls before its acknowledge, or the integrator must reset it whenever both inputs
+       are low together.
    * - A fuse box that never answers stops the controller after ``rst_ni``
      - After a controller reset ``ol_repair`` waits for the acknowledge still owed to a request
        from before the reset, and starts no boot load, software repair or soft repair until it

@@ -84,6 +84,7 @@ module ol_mbist
   // Resets and isolation
   logic ctrl_rst_n;
   logic mem_rst_n;
+  logic por_rst_n;
   logic ctrl_iso;
   logic mem_iso;
   logic ctrl_busy;
@@ -95,6 +96,7 @@ module ol_mbist
       .mem_rst_ni (mem_rst_ni),
       .ctrl_rst_no(ctrl_rst_n),
       .mem_rst_no (mem_rst_n),
+      .por_rst_no (por_rst_n),
       .ctrl_iso_o (ctrl_iso),
       .mem_iso_o  (mem_iso),
       .ctrl_busy_o(ctrl_busy),
@@ -721,7 +723,7 @@ module ol_mbist
   ) u_repair (
       .clk_i         (clk_i),
       .rst_ni        (ctrl_rst_n),
-      .mem_rst_ni    (mem_rst_n),
+      .por_rst_ni    (por_rst_n),
       .mem_iso_i     (mem_iso),
       .fuse_req_o    (fuse_req_o),
       .fuse_addr_o   (fuse_addr_o),

@@ -18,7 +18,7 @@ module ol_repair
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic mem_rst_ni,
+    input logic por_rst_ni,
     input logic mem_iso_i,
 
     // Fuse box
@@ -355,21 +355,16 @@ module ol_repair
 
   // Fuse request
   // The fuse box has no reset from us and answers every request it has taken, so a request stays
-  // up through a reset of either side until its acknowledge. We keep it in both reset domains,
-  // and after its own reset each copy takes the other one back. The sequencer takes an
-  // acknowledge only in ST_FUSE_REQ, which it enters from a free port, so the answer to a request
-  // from before our reset only clears the copies, and nothing starts until it has come.
+  // up until its acknowledge through any reset of either side, and only the power-up reset, both
+  // inputs low together, clears it. Two copies, one per internal reset, would lose it when the
+  // two internal resets overlap. The sequencer takes an acknowledge only in ST_FUSE_REQ, which it
+  // enters from a free port, so the answer to a request from before our reset only ends the
+  // request, and nothing starts until it has come.
   logic                   fuse_raise;
-  logic                   fuse_owed_ctrl_q;
-  logic                   fuse_owed_mem_q;
-  logic [FUSE_ADDR_W-1:0] fuse_addr_ctrl_q;
-  logic [FUSE_ADDR_W-1:0] fuse_addr_mem_q;
   logic                   fuse_owed;
   logic [FUSE_ADDR_W-1:0] fuse_owed_addr;
   logic                   fuse_take;
 
-  assign fuse_owed = fuse_owed_ctrl_q || fuse_owed_mem_q;
-  assign fuse_owed_addr = fuse_owed_ctrl_q ? fuse_addr_ctrl_q : fuse_addr_mem_q;
   assign fuse_take = state_q == ST_FUSE_REQ && fuse_ack_i;
 
   // Sequencer
@@ -676,26 +671,18 @@ module ol_repair
     end
   end
 
-  // The copies of the fuse request
+  // Fuse request register, on the power-up reset
   assign fuse_raise = state_d == ST_FUSE_REQ && state_q != ST_FUSE_REQ;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fuse_owed_ctrl_q <= 1'b0;
-      fuse_addr_ctrl_q <= '0;
+  always_ff @(posedge clk_i or negedge por_rst_ni) begin
+    if (!por_rst_ni) begin
+      fuse_owed <= 1'b0;
+      fuse_owed_addr <= '0;
     end else begin
-      fuse_owed_ctrl_q <= fuse_raise || (fuse_owed && !fuse_ack_i);
-      fuse_addr_ctrl_q <= fuse_raise ? {fuse_mem_d, fuse_word_d} : fuse_owed_addr;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge mem_rst_ni) begin
-    if (!mem_rst_ni) begin
-      fuse_owed_mem_q <= 1'b0;
-      fuse_addr_mem_q <= '0;
-    end else begin
-      fuse_owed_mem_q <= fuse_raise || (fuse_owed && !fuse_ack_i);
-      fuse_addr_mem_q <= fuse_raise ? {fuse_mem_d, fuse_word_d} : fuse_owed_addr;
+      fuse_owed <= fuse_raise || (fuse_owed && !fuse_ack_i);
+      if (fuse_raise) begin
+        fuse_owed_addr <= {fuse_mem_d, fuse_word_d};
+      end
     end
   end
 
@@ -813,11 +800,8 @@ module ol_repair
     end
   end
 
-  // The fuse handshake holds through a reset of either side, and only both at once end it.
-  logic fuse_port_up;
+  // The fuse handshake holds through every reset but the power-up one.
   logic fuse_free_seen_q;
-
-  assign fuse_port_up = rst_ni || mem_rst_ni;
 
   // The port has been low since our reset, so the request it carries now is our own
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -829,14 +813,11 @@ module ol_repair
   end
 
   `OL_ASSERT(a_fuse_hold, fuse_req_o && !fuse_ack_i |=> fuse_req_o && $stable(fuse_addr_o), clk_i,
-             fuse_port_up)
-  `OL_ASSERT(a_fuse_ack_req, fuse_ack_i |-> fuse_req_o, clk_i, fuse_port_up)
-  `OL_ASSERT(a_fuse_gap, fuse_ack_i |=> !fuse_req_o, clk_i, fuse_port_up)
+             por_rst_ni)
+  `OL_ASSERT(a_fuse_ack_req, fuse_ack_i |-> fuse_req_o, clk_i, por_rst_ni)
+  `OL_ASSERT(a_fuse_gap, fuse_ack_i |=> !fuse_req_o, clk_i, por_rst_ni)
   `OL_ASSERT(a_fuse_take_own, fuse_take |-> fuse_free_seen_q, clk_i, rst_ni)
-  `OL_ASSERT(a_fuse_own_held, state_q == ST_FUSE_REQ |-> fuse_owed_ctrl_q, clk_i, rst_ni)
-  `OL_ASSERT(a_fuse_copies,
-             fuse_owed_ctrl_q && fuse_owed_mem_q |-> fuse_addr_ctrl_q == fuse_addr_mem_q, clk_i,
-             rst_ni && mem_rst_ni)
+  `OL_ASSERT(a_fuse_own_held, state_q == ST_FUSE_REQ |-> fuse_owed, clk_i, rst_ni)
   `OL_ASSERT(a_fuse_idle_chain, !(fuse_req_o && (chain_o.shift || chain_o.capture)), clk_i, rst_ni)
   `OL_ASSERT(a_capture_once, state_q == ST_CAPTURE |-> !op_open_q, clk_i, rst_ni)
   `OL_ASSERT(a_chain_one_op, !(chain_o.shift && chain_o.capture), clk_i, rst_ni)

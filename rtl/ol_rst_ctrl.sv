@@ -4,7 +4,8 @@
 // asynchronous reset edge. The release is synchronous and the isolation drops one cycle after it.
 // With both inputs low together (power-up) everything asserts at once, because the clock may not
 // run yet, and the sequencers take that reset through a reset synchronizer so that every internal
-// reset comes from a flop. The busy outputs cover the whole sequence from the input's fall.
+// reset comes from a flop. The busy outputs cover the whole sequence from the input's fall, and
+// the synchronized power-up reset goes out too, for state that must outlive either side's reset.
 
 `include "ol_assert.svh"
 
@@ -14,6 +15,7 @@ module ol_rst_ctrl (
     input  logic mem_rst_ni,
     output logic ctrl_rst_no,
     output logic mem_rst_no,
+    output logic por_rst_no,
     output logic ctrl_iso_o,
     output logic mem_iso_o,
     output logic ctrl_busy_o,
@@ -116,6 +118,7 @@ module ol_rst_ctrl (
     end
   end
 
+  assign por_rst_no  = por_sync_n;
   assign ctrl_rst_no = rst_n_q[CTRL];
   assign ctrl_iso_o  = iso_q[CTRL];
   assign mem_rst_no  = rst_n_q[MEM];

@@ -207,7 +207,7 @@ module ol_repair_image_formal
   ) u_repair (
       .clk_i         (clk_i),
       .rst_ni        (ctrl_rst_ni),
-      .mem_rst_ni    (mem_rst_ni),
+      .por_rst_ni    (ctrl_rst_ni | mem_rst_ni),
       .mem_iso_i     (mem_iso_i),
       .fuse_req_o    (fuse_req),
       .fuse_addr_o   (fuse_addr),

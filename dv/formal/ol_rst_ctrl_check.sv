@@ -154,6 +154,7 @@ module ol_rst_ctrl_formal (
       .mem_rst_ni (mem_rst_ni),
       .ctrl_rst_no(ctrl_rst_no),
       .mem_rst_no (mem_rst_no),
+      .por_rst_no (),
       .ctrl_iso_o (ctrl_iso_o),
       .mem_iso_o  (mem_iso_o)
   );
