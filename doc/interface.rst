@@ -194,7 +194,9 @@ acknowledges every request within 16 cycles, ``func_ready_o`` of every collar is
 Inside the block a core reset input asserting alone first raises an isolation level between the
 controller and the collars, and the internal reset follows it. The internal reset asserts at the
 fourth rising edge of ``clk_i`` after the input falls and is released at the third edge after
-the input rises. When ``rst_ni`` and ``mem_rst_ni`` are low together, as at power-up, both
+the input rises. Where this document counts cycles after the release of an internal reset, the
+edge that releases it is edge 0, and the ``n``-th cycle after the release is the one between
+edges ``n`` and ``n + 1``. When ``rst_ni`` and ``mem_rst_ni`` are low together, as at power-up, both
 internal resets assert at once.
 
 The inputs are low together for a moment also when one rises as the other falls, and the block
@@ -278,16 +280,17 @@ claim took effect), and service after a repair reload ``S + 3`` cycles after ``f
 rises. This holds also when a memory is claimed again right after its last batch, so claimed is
 always shown before offline. After ``mem_rst_ni`` falls, the memory shows repairing from the
 fifth cycle on, whatever the controller had sent to the collar just before. After ``rst_ni`` the controller needs four cycles after the release
-of its internal reset to read the collars' state, and until then ``MEM_STATUS`` shows 0 for
-every memory and the boot-pending bit of ``STATUS`` is clear. A ``RELEASE`` of a dirty memory
-written in those cycles takes effect ``R + 3`` cycles after the fourth. A memory that was claimed
+of its internal reset to read the collars' state, and until then ``MEM_STATUS`` shows state 0
+for every memory and the boot-pending bit of ``STATUS`` is clear. A ``RELEASE`` of a dirty memory
+written in those cycles takes effect as one written in the fourth. A memory that was claimed
 when the controller reset asserted shows claimed from the fifth to the eighth cycle after the
 release of the internal reset, and dirty from the ninth. A ``RELEASE`` of that memory written in
 any cycle from the first after the release of the internal reset to the eighth waits, and takes
 effect as one written in the eighth: ``MEM_STATUS`` shows dirty for one cycle and service from
 the tenth, and reads are served from ``R + 3`` cycles after the eighth. A ``mem_rst_ni`` in that
-time drops a waiting ``RELEASE``. A software repair of the memory whose ``RELEASE`` waits starts
-only after the capture that follows the reset, so it meets the memory in service. Where more than one row applies,
+time drops a waiting ``RELEASE``. A software repair of the memory written while its ``RELEASE``
+waits is taken as one for a claimed memory, but it starts only after the capture that follows the
+reset, when the memory is in service, so it ends refused without the repair interrupt. Where more than one row applies,
 the first one in the table is shown.
 
 .. list-table::
@@ -710,15 +713,17 @@ rises.
 
 The fuse box interface is a request held high with a stable word address until a one-cycle
 acknowledge carries the data. The request then drops for at least one cycle. A request stays
-high with its address through a reset of ``rst_ni`` alone or of ``mem_rst_ni`` alone, until its
-acknowledge. After a controller reset the controller raises no request of its own until an
-acknowledge still owed to an earlier request has come, and it takes that acknowledge as no word.
-Through ``mem_rst_ni`` alone the controller takes the acknowledge as the answer to its request,
-and the boot run that the collar reset has cut short starts again after it. A fuse box that
-leaves a reset of its own with the request high takes it as a new request. A reset in which both
-internal resets assert at once (see "Clocks and resets"), as at power-up, drops a request in
-flight. The fuse box must then send no acknowledge for it, so it must either abandon a request
-that falls before its acknowledge or be reset whenever both reset inputs are low together.
+high with its address until its acknowledge through every reset of ``rst_ni`` or ``mem_rst_ni``,
+also when the two follow each other closely, as long as the two inputs are never low together.
+After a controller reset the controller raises no request of its own until an acknowledge still
+owed to an earlier request has come, and it takes that acknowledge as no word. Through
+``mem_rst_ni`` alone the controller takes the acknowledge as the answer to its request, and the
+boot run that the collar reset has cut short reads its remaining words, loads no collar and runs
+again. A fuse box that leaves a reset of its own with the request high takes it as a new request.
+Both inputs low together, even for a moment as one rises while the other falls, may drop a
+request in flight. The fuse box must then send no acknowledge for it, so it must either abandon a
+request that falls before its acknowledge or be reset whenever both reset inputs are low
+together.
 
 Software repair
 ~~~~~~~~~~~~~~~
