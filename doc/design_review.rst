@@ -39,14 +39,15 @@ the verification document, and the known-issues list for tests not yet written o
      - high
      - Boot is a level: whenever the controller is out of reset and a collar has no repair
        loaded, a boot run loads exactly those collars.
-     - ``boot_rst_during_load``
+     - ``boot_rst_during_load``, ``fuse_slow_rst``
    * - DR-04
      - Software enables a spare for a row of a memory in service, and the next read of that row
        returns the empty spare.
      - high
      - In service only a new row repair in a free entry is accepted, through a repair window.
        Rewrites, clears and spare I/O changes need a claimed or dirty memory.
-     - ``sw_repair_in_service_refused``, ``sw_repair_in_service``, ``sw_repair_live_window``
+     - ``sw_repair_in_service_refused``, ``sw_repair_in_service``, ``sw_repair_live_window``,
+       ``sw_repair_free_row_named``, ``sw_repair_no_free_irq``
    * - DR-05
      - An address-mode commit takes effect at a slide, so the slide restores and saves the wrong
        words and the test writes words that were never saved.
@@ -128,7 +129,8 @@ the verification document, and the known-issues list for tests not yet written o
      - high
      - The claim lives in the collar and survives ``rst_ni``. A tested memory becomes dirty:
        writes are accepted and reads refused until software releases it.
-     - ``dirty_after_run``, ``rst_mid_batch``
+     - ``dirty_after_run``, ``rst_mid_batch``, ``release_after_rst``,
+       ``release_claimed_after_rst``
    * - R2-3
      - ``rst_ni`` asserts just before a clock edge while a repair update strobe is high, and the
        collar, still clocked, loads part of its repair register.
@@ -685,4 +687,183 @@ fixed in the specification before the RTL of the data port was written.
      - The event wins over CLEAR and over the write-one-to-clear, FATAL wins over STOP,
        read-only registers ignore writes, ``CMD`` reads as zero, and the checks see the cycle in
        which ``pready_o`` is high.
-     - ``regs_events``, ``regs_map``, ``regs_refusals``
+     - ``regs_events``, ``clear_at_mismatch``, ``regs_map``, ``regs_refusals``
+
+Port mends after release 1.2
+----------------------------
+
+Five defects at the ports of ``ol_mbist`` and ``ol_lockstep`` were mended after release 1.2, and
+the changed text of both interface specifications was read once more by a reviewer who had no
+part in the change, against the documents alone. PM-01 to PM-05 are the defects, PM-06 to
+PM-20 are the review's cases, and PM-21 to PM-23 come from the tests written for them. Cycle ``k`` is the ``k``-th cycle after the release of the
+controller's internal reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - PM-01
+     - ``rst_ni`` falls while a boot run waits for a slow fuse box. The request drops without its
+       acknowledge, the new boot requests word 0, and the late answer is taken as memory 0's
+       first word: no repair and ``FUSE_ERR`` set, or a wrong repair that passes parity.
+     - high
+     - The request and its address sit in a register on the power-up reset (PM-21), and the
+       controller takes an acknowledge only for a request it raised since its own reset.
+     - ``fuse_slow_rst``, ``fuse_slow_memrst``
+   * - PM-02
+     - A ``RELEASE`` of a memory claimed through ``rst_ni``, written before the controller's view
+       of the collars is valid or before the memory's move to dirty, is lost, and every read is
+       refused until a second ``RELEASE``.
+     - high
+     - The release waits while its collar is claimed outside a batch and goes out with the move
+       to dirty. The specification gives the cycles.
+     - ``release_after_rst``, ``release_claimed_after_rst``
+   * - PM-03
+     - A free-row software repair of a claimed or dirty memory, for a row already in a spare,
+       takes the second spare and ends done.
+     - medium
+     - Both paths choose in one function: no free entry, then a row already in a spare, then the
+       lowest free entry.
+     - ``sw_repair_free_row_named``
+   * - PM-04
+     - A free-row request in service with both entries enabled, one of them on the row, is
+       refused without the repair interrupt.
+     - low
+     - As PM-03, so no free entry ranks first and raises the interrupt on both paths.
+     - ``sw_repair_no_free_irq``
+   * - PM-05
+     - A CLEAR whose access is in the cycle a mismatch is acted on erases the first mismatch
+       record, while the counters keep the mismatch.
+     - low
+     - The comparator spares a record captured in the cycle before the CLEAR pulse.
+     - ``clear_at_mismatch``, ``first_clear`` of the comparator's unit testbench, the
+       ``ol_ls_cmp_clear`` proof
+   * - PM-06
+     - A ``RELEASE`` waits after ``rst_ni`` and a ``SW_REPAIR`` of the same memory follows. A
+       ``RELEASE`` written in the eighth cycle would be refused for the busy repair, so the text
+       gave the waiting one two outcomes.
+     - high
+     - A software repair starts only after the capture that follows the reset, long after the
+       waiting ``RELEASE`` has taken effect. The specification now says that the request is
+       taken as one for a claimed memory and ends refused (PM-22).
+     - ``release_wait_sw_repair``
+   * - PM-07
+     - The ``MEM_STATUS`` table showed a memory claimed through a reset as claimed until the
+       collar's move to dirty, three cycles into the time the text shows it dirty.
+     - medium
+     - The table row now gives the fifth to the eighth cycle.
+     - ``release_claimed_after_rst``
+   * - PM-08
+     - "From the first of those cycles" could mean the fifth cycle, leaving a ``RELEASE`` in the
+       first four cycles to a rule that loses it.
+     - medium
+     - The text names every cycle from the first after the release of the internal reset.
+     - ``release_claimed_after_rst``
+   * - PM-09
+     - A ``RELEASE`` of a dirty memory in the first four cycles and a second ``rst_ni`` before the
+       fourth: the text did not say whether it still waits.
+     - low
+     - The sentence on a ``RELEASE`` before ``rst_ni`` now names both waits.
+     - Not tested. The known-issues list keeps the lost ``RELEASE``.
+   * - PM-10
+     - ``mem_rst_ni`` pulses while a ``RELEASE`` waits for a memory claimed through ``rst_ni``.
+     - low
+     - The text says that a ``mem_rst_ni`` in that time drops the waiting ``RELEASE``, and the
+       memory follows the ``mem_rst_ni`` rules.
+     - Not tested. The assertion ``a_release_wait_once`` of ``ol_sched_collars`` checks that no
+       waiting release outlives a collar reset.
+   * - PM-11
+     - A ``RELEASE`` of a dirty memory in the cycle a batch claims it, which the text did not
+       order against the claim.
+     - medium
+     - None in this change, since the text is older than it. The controller sends no release to
+       a collar of a running batch or of the next claim, and the text is left to state it.
+     - Not tested directly.
+   * - PM-12
+     - A fuse box reset with ``rst_ni`` alone leaves reset with the request still high, and a box
+       that waits for a rising request never answers.
+     - medium
+     - The specification now says that a box leaving a reset of its own with the request high
+       takes it as a new request.
+     - The testbench's default fuse box is reset with ``rst_ni``, so ``boot_rst_during_load``
+       and every reset test run this case.
+   * - PM-13
+     - Both inputs low together for a moment may or may not act as a power-up reset, so "both
+       inputs low drop a request" and "a request stays up through either reset alone" gave two
+       outcomes, and a box that was not reset could answer into the next boot.
+     - medium
+     - The drop is now defined by both internal resets asserting at once, and the box must
+       abandon a request that falls before its acknowledge or be reset whenever both inputs are
+       low together.
+     - Not tested, since the overlap's outcome is free. Listed among the known issues.
+   * - PM-14
+     - ``mem_rst_ni`` alone between a fuse request and its acknowledge: the text did not say
+       which word the acknowledge answers.
+     - medium
+     - The controller takes it as the answer to its request, and the cut boot run starts again
+       after it.
+     - ``fuse_slow_memrst``
+   * - PM-15
+     - The lockstep record holds "the first mismatch acted on after each release into RUN",
+       which a reader can take for the latest one.
+     - medium
+     - None in this change, since the text is older than it and the behaviour is unchanged.
+     - ``regs_irq_first``
+   * - PM-16
+     - The register table gave ``FIRST_CYCLE`` counted from ``rst_ni``, against the text.
+     - low
+     - The row now refers to the text.
+     - ``clear_at_mismatch``
+   * - PM-17
+     - ``FIRST_CYCLE`` past 2^32 cycles has no stated outcome.
+     - low
+     - None in this change, since the text is older than it.
+     - Not tested.
+   * - PM-18
+     - A response in the last cycle of ``DRAIN_TIMEOUT``: the text did not say whether that cycle
+       is still owed.
+     - low
+     - None in this change, since the text is older than it.
+     - ``drain_short``, ``owed_fatal_load``
+   * - PM-19
+     - A load or fetch issued in the flag cycle is owed through the drain, so the rollback time
+       bound of W + 24 cycles does not hold for a slow SoC.
+     - low
+     - None in this change. The bound is stated with nothing owed.
+     - ``target_rollback_time``
+   * - PM-20
+     - The event cycle of the fatal bit, and whether a mismatch that enters FATAL counts as acted
+       on, are not stated.
+     - low
+     - None in this change, since the text is older than it.
+     - ``permanent_campaign``
+   * - PM-21
+     - ``rst_ni`` cuts a fuse request and ``mem_rst_ni`` falls a few cycles after ``rst_ni``
+       rises, while the answer is still owed. The two internal resets overlap, both copies of
+       the request are in reset, and the request drops without its acknowledge (one-memory
+       build, seed 461).
+     - high
+     - One register on the synchronized power-up reset replaces the two copies, so only both
+       inputs low together can clear it.
+     - ``fuse_slow_memrst``
+   * - PM-22
+     - The specification gave a free-row request written while the memory's ``RELEASE`` waits
+       as one that meets the memory in service and goes through a repair window, while the block
+       takes it as a request for a claimed memory and refuses it when it starts.
+     - low
+     - The specification now gives the refusal, which leaves the register unchanged and tells
+       software to ask again.
+     - ``release_wait_sw_repair``
+   * - PM-23
+     - "The fourth cycle after the release of the internal reset" could start at the release
+       edge or at the edge after it, one cycle apart, and the tests and the block counted
+       differently.
+     - low
+     - "Clocks and resets" now defines the count from the releasing edge, and a ``RELEASE`` of a
+       dirty memory in the first four cycles counts as one written in the fourth.
+     - ``release_after_rst``, ``release_claimed_after_rst``

@@ -722,6 +722,18 @@ transaction at most.
        unchanged by a write and ``CMD`` reading zero; with ``RETRY`` 0, a STOP from two cycles
        before a mismatch's flag to one after it ends FATAL with ``RETRY``, refused with
        ``MODE`` only when written after the flag
+   * - ``clear_at_mismatch``
+     - the long loop with the rollback interrupt enabled and nine faults, each one flipped output
+       bit of the shadow in a random group. Six CLEARs have their access cycle one cycle before, in
+       or one cycle after the cycle of the flag, twice each in random order. A CLEAR up to the
+       flag's cycle leaves ``MISMATCHES`` and ``ROLLBACKS`` at 1 and ``FIRST_MASK``, ``FIRST_PC``
+       and ``FIRST_CYCLE`` holding the fault's group, the model's PC after the last record verified
+       before the flag and the flag's cycle counted from reset, and a later one leaves all five at
+       zero. Then a write-one-to-clear of the rollback interrupt in the flag's cycle and one and
+       two cycles after it. The bit and ``irq_o`` stay set when written up to one cycle after the
+       flag and are clear at two, and the counters and the first mismatch record show the mismatch.
+       Every rollback restores the last record verified before its flag, and the run ends with nine
+       rollbacks
    * - ``resume_after_reset``
      - RESUME after ``rst_ni`` with no START, ``BOOT_ADDR`` written since: the checkpoint
        window and the restore show zeros and the reset value of ``BOOT_ADDR``, and the
@@ -765,6 +777,16 @@ The list also runs the unit testbenches of the block's parts. A unit testbench i
 its file list in ``dv/unit`` (``ol_ls_ctrl_tb``, ``ol_ls_cmp_tb``, ``ol_ls_ckpt_tb``,
 ``ol_ls_regs_tb``, ``ol_ls_commit_tb``) and takes its own test names, ``all`` running every
 test of ``ol_ls_commit_tb``.
+
+The comparator's testbench keeps its own model of the first mismatch record. ``first_clear_i``
+comes one cycle after the CLEAR's access, so the model keeps a capture made in the cycle of that
+pulse or in the cycle before it. Its ``first_clear`` test sets a record, then flips a shadow bit
+so that a mismatch is flagged and captured in cycle f, with the CLEAR's access from two cycles
+before f to one cycle after it. A CLEAR accessed up to f leaves the new record, with the group
+that was flipped, the testbench's cycle count and the checkpoint PC it drove, and one accessed
+in f + 1 leaves the record empty. The CLEARs accessed in f - 1 and in f reach the comparator's
+cover points of a clear pulse in the capture's cycle (``c_clear_meets_capture``) and in the
+cycle after it (``c_clear_after_capture``).
 
 Testbench core
 --------------
@@ -1280,12 +1302,15 @@ holds the assumptions and adds the invariants on the unit's registers that the i
        same compare cycle. An injection gives its result one cycle later with the mask of its
        own cycle, which is exactly the chosen group when the cores agree (the checker turns the
        chosen bit over in its own way). The first mismatch record changes only on a capture or a
-       clear, and a capture takes the mask, the cycle count from reset and the checkpoint PC.
+       clear, a capture takes the mask, the cycle count from reset and the checkpoint PC, and a
+       clear with no capture in its own cycle or the one before empties the record.
      - k-induction, depth 6
    * - ``ol_ls_cmp_clear``
      - as ``ol_ls_cmp``
-     - the same, and a capture in the cycle of CLEAR is set after the clear
-     - k-induction, depth 6, fails on the current RTL (below)
+     - the same, and a record captured in the cycle of the clear pulse
+       (``a_first_clear_capture``) or in the cycle before it (``a_first_clear_after_capture``)
+       is kept
+     - k-induction, depth 6
    * - ``ol_ls_ctrl``
      - W = 16, every configuration value
      - ``u_run_o`` is high exactly in RUN without a flag or STOP, and RUN is left with it closed
@@ -1366,10 +1391,12 @@ port and by the model alike. The model holds what the specification says the por
 its checks look at the SoC request register one cycle after the port decides, so its head may
 still hold the entry that the port sent in the cycle before.
 
-``ol_ls_cmp_clear`` fails on the current comparator in three cycles: a mismatch is flagged with
-``first_capture_i`` and ``first_clear_i`` both high, and the next cycle shows an empty record,
-because the comparator lets the clear win. The specification counts or sets an event in the
-cycle of CLEAR after the clear, as the registers do for the counters and ``BUS_ERROR``.
+The clear pulse ``first_clear_i`` comes one cycle after the CLEAR's access. The specification
+counts or sets an event in the cycle of CLEAR after the clear, as the registers do for the
+counters and ``BUS_ERROR``, so a capture in the access cycle, which is the cycle before the
+pulse, is kept as well as one in the pulse's own cycle. A comparator whose pulse empties a record
+captured in the cycle before it fails ``a_first_clear_after_capture`` of ``ol_ls_cmp_clear`` at
+step 5.
 
 Each proof was also run against planted RTL changes, and none of them passed: an ignore window
 that never closes, an injection in the wrong group or bit, a record with the wrong cycle or
@@ -1378,7 +1405,7 @@ written one step early, one rollback too many, stage U left open by STOP, an ala
 ``11`` in RECOVER, a store sent before its release, a fence answered with a transaction owed,
 device-load responses kept from the primary, one transaction over ``OUTSTANDING``, a load sent
 past a held fence, and a response taken with nothing owed. With all three checkers bound, the
-242 runs of the block's testbench in ``dv/tests/lockstep_tests.list`` passed with no checker
+247 runs of the block's testbench in ``dv/tests/lockstep_tests.list`` passed with no checker
 failure. The six jobs take 2 s to 35 s each on eight cores.
 
 Coverage

@@ -85,7 +85,8 @@ entries by operation and then by memory.
      - The model's repair register as ``REPAIR_W0`` (index 0) or ``REPAIR_W1`` shows it.
    * - ``olm_sw_repair_free(mem, row)``
      - A free-row software repair of a memory in service. Returns the entry taken, -1 when both
-       are in use, or -2 when an enabled entry already names the row.
+       are in use, or else -2 when an enabled entry already names the row. A row named while
+       both entries are in use gives -1, because the repair interrupt follows -1 alone.
    * - ``olm_fault_word(mem, addr)``
      - 1 when a fault sits on the word's array cells or on the spare cells it maps to now.
    * - ``olm_set_infield_log(enable)``
@@ -321,9 +322,19 @@ Fuse box model
 
 Each request is answered after a latency drawn with ``$urandom`` from 1 to 16 cycles, counted
 from the first cycle the request is seen to the acknowledge cycle, so the testbench's seed fixes
-the sequence. Outside the acknowledge cycle ``data_o`` carries random noise. Assertions check
-that the request stays high with a stable address until its acknowledge, and that it is low in
-the cycle after the acknowledge.
+the sequence. A test can set another range with ``set_latency(low, high)``, for example 18 to 32
+cycles for a box slower than the one the ready bound assumes. The box answers the word whose
+address it took with the request, and it finishes a request it has taken even when the
+requester has dropped it since. Outside the acknowledge cycle ``data_o`` carries random noise.
+Assertions check that the request stays high with a stable address until its acknowledge, and
+that it is low in the cycle after the acknowledge.
+
+The testbench resets the box with the controller by default, following the internal reset as
+the interface specification times it: at the fourth rising edge after ``rst_ni`` falls alone, at
+once when both core resets fall together, and released at the third edge after ``rst_ni``
+rises. A test that clears ``fuse_reset_with_rst`` before power-up gets a box that only both core
+resets low together reset, which is all the specification asks of a fuse box. Such a box keeps
+its handshake and its assertions running through ``rst_ni`` alone.
 
 Fault model
 -----------
@@ -508,14 +519,15 @@ effects within one write, the fault-list checks, the exhaustive search on hand-m
 separation of the instance states. The in-field cases cover the spare taken per failing row, two
 rows in one window, both entries in use, a fail in a spare row in use, a failing rerun, the
 window-edge fault, the retention program in a window and free-row software repair, each with the
-repair words and the functional values before and after. Followed walks are checked against the whole walk
-on ``soft_two_rows`` with no traffic, and by hand on ``sa1`` and ``tf_down`` for writes before
-the save, while redirected (with a bit mask) and after the restore, with and without soft repair,
-and for refused operations. Followed software requests are checked for a repair window alone
-(the stuck value saved into the spare), a row already in a spare and a row of the live window,
-and a dropped window and a cut that meets the saves of the next window are checked as well. It also runs every case file. It is
-built with any C99 compiler and takes the case folder as its
-argument, for example:
+repair words and the functional values before and after. A free-row request for a row already in a
+spare gives -2 while the other entry is free, and -1 once both entries are in use. Followed walks
+are checked against the whole walk on ``soft_two_rows`` with no traffic, and by hand on ``sa1`` and
+``tf_down`` for writes before the save, while redirected (with a bit mask) and after the restore,
+with and without soft repair, and for refused operations. Followed software requests are checked
+for a repair window alone (the stuck value saved into the spare), a row already in a spare and a
+row of the live window, and a dropped window and a cut that meets the saves of the next window are
+checked as well. It also runs every case file. It is built with any C99 compiler and takes the case
+folder as its argument, for example:
 
 .. code-block:: sh
 
@@ -1236,7 +1248,11 @@ scheduler's view, which is cleared while the collars are isolated and valid ``VI
 cycles after a controller reset. The resets and isolation levels are inputs held to the
 sequencer's contract from the design notes: each reset follows a cycle of isolation unless both
 assert together, isolation that rises alone is followed by the reset, and a collar reset lasts
-at least two cycles. The other inputs are free except for what the rest of the controller
+at least two cycles. ``ol_repair`` gets the power-up reset too, the OR of the two resets here,
+because it keeps a fuse request through a reset of either side until its acknowledge. The fuse acknowledge and data are free,
+and the harness's own image takes a fuse answer only while the sequencer waits in
+``ST_FUSE_REQ``, as the unit does, so an answer still owed from before a controller reset loads
+neither image. The other inputs are free except for what the rest of the controller
 guarantees. A boot request rises only in the cycle after the valid view shows a collar without
 its repair, and falls in the cycle after a collar reset. No BIRA load or row repair comes
 before the view is valid, because both follow a run or walk that waits for it. BIRA results
@@ -1730,9 +1746,9 @@ Results
 ~~~~~~~
 
 The rows below were judged by ``make mutants``, on the whole table before the soft-repair
-changes merged and on subsets of rows afterwards, with the test time-out raised to 1500 s on
-the loaded machine. Rows 10 and 36 were waived with their reasons until the miter route
-proved both equivalent.
+changes merged, on subsets of rows afterwards and on the whole table again once row 99 joined.
+The runs before row 99 raised the test time-out to 1500 s on the loaded machine. Rows 10 and
+36 were waived with their reasons until the miter route proved both equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -1780,6 +1796,17 @@ proved both equivalent.
        against the shorter test that now stands in its test column, to cut the time of
        ``make mutants`` (the tests they had before also kill them)
      - all killed
+   * - Row 99
+     - killed by ``infield_soft_repair_in_spare`` at both configurations. It survived
+       ``sw_repair_free_row_named``, ``sw_repair_no_free_irq``, ``fuse_slow_rst`` and
+       ``infield_soft_repair_spare_fail``, because a software free-row request is refused for
+       either answer, and only the in-field walk marks the memory exhausted for a row already
+       in a spare
+   * - Rows 5, 6, 11, 13, 15, 20, 27, 33 and 99, after the fuse request, free-row and TAP
+       changes
+     - all killed
+   * - The whole table, after row 99 joined
+     - 28 killed, and rows 10, 36 and 37 proved equivalent
 
 Rows 9, 12 and 34 then left the table, because their lines are gone: the scheduler's and the
 in-field walk's registers were packed into structs when ``ol_sched`` was split, so each of them
@@ -1803,6 +1830,12 @@ loaded collar already equals its register when such a repair starts, because the
 its fuse record, so the bits the chain would write are the bits the image holds. The job
 ``ol_repair_image`` of ``make formal`` proves this in the system (see "Formal proofs"), and the
 table keeps 31 rows.
+
+Row 23 left because its line is gone: ``fuse_req_o`` no longer follows the sequencer's state,
+since the request is now held through a reset until its acknowledge. Row 99 was drawn in its
+place from the changed lines of ``ol_repair`` and ``ol_sched_collars``::
+
+   python3 dv/mutants/draw.py --count 1 --seed olivenite-3 --units ol_repair ol_sched_collars --since 56652cf
 
 Test plan
 ---------
@@ -2093,7 +2126,8 @@ fixed.
    * - ``jtag_trst_offsets``
      - 1, 16
      - ``trst_ni`` at sixteen offsets after the Update-DR of a write: the data lands, and a
-       ``CMD`` start runs exactly once.
+       ``CMD`` start runs exactly once. ``ol_tap`` also checks that every request rises with the
+       write flag, address and data of the Update-DR that raised it (``a_data_with_req``).
      - passing
    * - ``apb_tap_same_cycle``
      - 1, 16
@@ -2792,6 +2826,97 @@ fixed.
        ``FIFO_POP`` reads alone, three cycles each, with 0 to 12 cycles between them, which
        moves a pop across the push of the entry that the last pop freed. Each popped log must
        be the model's in every field but the mask, which these runs do not read.
+     - passing
+   * - ``sw_repair_free_row_named``
+     - 1, 16
+     - Free-row requests for a row that an enabled entry already names while the other entry is
+       free. On memory 1 in service a target 0 write is refused, and the row then takes entry 0
+       through a repair window. On memory 5, dirty after a production run, target 0 puts the
+       row in entry 0. The one-memory build uses memory 0 for both. A free-row request for that
+       row is then refused in service, dirty and claimed (written while the memory's batch
+       runs), without the repair interrupt, and the repair outputs keep the register in every
+       cycle until the request ends. A new row then takes the free entry 1. The entry or
+       refusal comes from the model (``olm_sw_repair_free``), the interrupt from the
+       specification's rule, and the status, repair outputs and ``REPAIR_W0``/``W1`` are
+       checked after every request.
+     - passing
+   * - ``sw_repair_no_free_irq``
+     - 1, 16
+     - Every memory boots with a fuse record that enables both row entries. Free-row requests
+       for the row of entry 0, the row of entry 1 and a row that no entry names, on memory 1 in
+       service and on memory 5 dirty after a production run (memory 0 for both in the
+       one-memory build), then for the row of entry 0 and another row while memory 5's batch
+       runs. Each must be
+       refused by the model and by the block, raise the repair interrupt, since no entry is
+       free, and leave the repair outputs and ``REPAIR_W0``/``W1`` as they were in every cycle.
+     - passing
+   * - ``fuse_slow_rst``
+     - 1, 16
+     - A fuse box that answers 18 to 32 cycles after it takes a request and that ``rst_ni`` alone
+       does not reset, with a good random record for every memory. In the boot run of power-up
+       (the core resets released in random order) and again, with new records, in the boot run
+       after ``mem_rst_ni`` alone, ``rst_ni`` falls 0 to 2 cycles after the first cycle of a fuse
+       request and stays low for 1 to 3 cycles. The request is for memory 0's word 1 on every
+       third seed and for any word but word 0 otherwise. Every acknowledge must meet its request
+       still held. After each boot ``func_ready_o`` is high within 2,048 cycles plus 16 for
+       each of the 2n + 1 requests that can be answered late (2,576 cycles at sixteen
+       memories), ``FUSE_ERR`` is clear, the repair outputs and ``REPAIR_W0``/``W1`` hold the
+       records' repair, and stuck cells placed by the test in every word of the fused rows read
+       back the data written over them. ``ol_repair`` checks its side of the handshake in every
+       test. Outside the power-up reset the request holds its word until its acknowledge,
+       every acknowledge meets a request, and the request is low in the cycle after it
+       (``a_fuse_hold``, ``a_fuse_ack_req``, ``a_fuse_gap``). The sequencer takes an
+       acknowledge only once the port has been low since the controller's reset
+       (``a_fuse_take_own``), and waits in ``ST_FUSE_REQ`` only with the request up
+       (``a_fuse_own_held``).
+     - passing
+   * - ``release_after_rst``
+     - 1, 16
+     - Memory 1 (memory 0 in the one-memory build) alone in its group with a read in every cycle,
+       dirty after a production run when ``rst_ni`` falls for 5 cycles, with ``RELEASE`` held
+       from the rise until the port is ready or written with its access 5 to 10 cycles after
+       the rise, and once claimed 300 cycles into a batch with ``RELEASE`` held from the rise.
+       Cycles after the release of the internal reset are counted as the interface
+       specification defines them. ``MEM_STATUS``, read every other cycle, must show state 0 in
+       the first four, claimed in the fifth to the eighth for the claimed memory, dirty after
+       that, and service from the second cycle after the cycle the ``RELEASE`` counts as (the
+       fourth for a dirty memory, the eighth for a claimed one, or the write itself when it
+       comes later). Every transfer must be refused before ``R + 3`` cycles after that cycle and
+       served from then on.
+     - passing
+   * - ``release_claimed_after_rst``
+     - 1, 16
+     - The same memory claimed 300 cycles into its batch when ``rst_ni`` falls for 5 cycles, 17
+       times, with ``RELEASE`` held from the rise or written with its access 5 to 20 cycles after
+       it, and the same checks of ``MEM_STATUS`` and of the first served transfer in every round.
+       A ``RELEASE`` written while the memory is claimed waits for its move to dirty and is sent
+       with it (``c_release_wait_taken``). ``ol_sched_collars`` checks in every test that a
+       waiting release never meets a batch or a claim (``a_release_wait_outside_batch``), waits
+       only for a claimed collar once the view is valid (``a_release_wait_claimed``), is sent
+       with the collar's move to dirty (``a_release_wait_taken``) and never outlives that move or
+       a collar reset (``a_release_wait_once``).
+     - passing
+   * - ``fuse_slow_memrst``
+     - 1, 16
+     - The slow fuse box of ``fuse_slow_rst``. ``mem_rst_ni`` alone falls 0 to 2 cycles after the
+       first cycle of a fuse request in the boot run of power-up and again in the boot run after
+       a collar reset, and in a third round ``rst_ni`` cuts a request and ``mem_rst_ni`` pulses 1
+       to 4 cycles after ``rst_ni`` rises, while the old acknowledge is still owed. A watcher
+       checks in every cycle that the request holds its word until its acknowledge, drops after
+       it, and that no acknowledge comes without it. After each boot, within the bound of
+       ``fuse_slow_rst`` plus one more pass over every fuse word (the cut run reads its remaining
+       words before it runs again), every collar holds its record's repair, ``FUSE_ERR`` is
+       clear and the fused rows read back what was written.
+     - passing
+   * - ``release_wait_sw_repair``
+     - 1, 16
+     - The memory of ``release_after_rst`` claimed through ``rst_ni``, a ``RELEASE`` that waits,
+       and in the next transfer a ``SW_REPAIR`` of the same memory, once with target 0 and the
+       enable and once with target 3. ``MEM_STATUS`` and the first served transfer follow the
+       waiting ``RELEASE``, both requests end refused without the repair interrupt, the repair
+       outputs and ``REPAIR_W0``/``W1`` never change, no test operation reaches the memory, and
+       the row named in the request keeps what functional traffic wrote, before and after 1,000
+       cycles of random traffic on it.
      - passing
 
 Soak
