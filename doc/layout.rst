@@ -77,7 +77,8 @@ Flow
    each, and the figures printed from the final report. A clock that the settings do not list
    fails the check. The figures per corner come from
    ``syn/pnr/signoff.tcl``, which the flow runs after its final report and which writes
-   ``6_signoff.rpt``, and the paths between the two clocks in full to ``6_crossing.rpt``.
+   ``6_signoff.rpt``, the paths between the two clocks in full to ``6_crossing.rpt``, and the
+   worst paths from the first to the second flop of the synchronizers to ``6_synchronizer.rpt``.
 4. An equivalence check of the routed netlist against the RTL of ``ol_mbist_macro``, with the
    macros compared at their pins.
 5. The synthesized ``ol_mbist`` at two memories (``GATE_CONFIG`` in the Makefile, which must
@@ -90,9 +91,7 @@ Flow
 to ``build/pnr``. The tools behind each step are listed in the README of ``tools/``.
 
 To rerun the layout after a change to ``rtl/``, ``make pnr`` is enough, since every step starts
-from the sources. With ``JOBS=4`` on eight cores at a load average falling from 60 to 20, it took
-8 minutes: 40 s for synthesis, 6 minutes for placement and routing, a little over a minute for the
-equivalence check and 20 s for the netlist tests.
+from the sources. The results at the end of this document give the time it takes.
 
 Pass criteria
 -------------
@@ -105,10 +104,13 @@ Pass criteria
    * - Clocks
      - ``clk_i`` at 64 MHz (15.625 ns), ``tck_i`` at 16 MHz (62.5 ns)
    * - Setup and hold
-     - no negative slack at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners
+     - no negative slack at the slow and fast corners, as given below
    * - TAP crossing
      - paths from ``tck_i`` to ``clk_i`` and back are timed at both corners, with no negative
        setup or hold slack
+   * - Synchronizers
+     - the path from the first to the second flop of every two-flop synchronizer is timed at both
+       corners, with no negative setup or hold slack
    * - Port constraints
      - a minimum and a maximum delay on every port, and no unconstrained endpoint
    * - Routing
@@ -118,19 +120,45 @@ Pass criteria
    * - Netlist simulation
      - the test passes, and no control output is unknown after reset
 
-The flow repairs hold with a margin of 0.2 ns, because the macros' address and mask pins have
-hold times of up to 0.85 ns at the slow corner.
+The fast corner is not the same for the standard cells and the SRAM macros, because the PDK gives
+the macros a fast library at -55 C only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Standard cells
+     - SRAM macros
+   * - Slow
+     - 1.08 V, 125 C
+     - 1.08 V, 125 C
+   * - Fast
+     - 1.32 V, -40 C
+     - 1.32 V, -55 C
+
+The fast corner therefore times the macros 15 C colder than the logic around them. The flow
+repairs hold with a margin of 0.2 ns, because the macros' address and mask pins have hold times
+of up to 0.85 ns at the slow corner.
 
 Clock crossing
 --------------
 
 ``tck_i`` and ``clk_i`` have no phase relation, and ``ol_tap`` holds all the logic on
 ``tck_i``. The request and the acknowledge of its four-phase handshake pass through two-flop
-synchronizers, and the core reset reaches the TCK side through a third. Paths into the flops of
-these three synchronizers are the only false paths of the SDC. The access word (``write_q``, ``addr_q``, ``wdata_q``) and the returned result
-(``core_error_q``, ``core_rdata_q``) cross without a synchronizer, because the handshake holds
-them steady until they are sampled. We bound those paths to one core clock period (15.625 ns),
-with clock latency left out, so that static timing checks them in synthesis and in the layout.
+synchronizers (``u_req_sync`` and ``u_ack_sync``), and the core reset reaches the TCK side
+through a third (``u_rst_sync``). The access word (``write_q``, ``addr_q``, ``wdata_q``) and the
+returned result (``core_error_q``, ``core_rdata_q``) cross without a synchronizer, because the
+handshake holds them steady until they are sampled. We bound those paths to one core clock period
+(15.625 ns), with clock latency left out, so that static timing checks them in synthesis and in
+the layout.
+
+The SDC cuts only the inputs that a synchronizer is there to take. These are the D pins of the
+first flops (``meta_q``) of ``u_req_sync`` and ``u_ack_sync``, and the reset pin of the first flop
+of ``u_rst_sync``, where the core reset is released at any point of a TCK cycle. These three pins
+are the only false paths of the SDC. The path from each first flop to the second is timed for
+setup and hold, and every other reset pin of the three for recovery and removal. A hold failure
+between the two flops would leave a single flop to resolve the crossing, and the reports would not
+show it if the whole synchronizer were cut.
 
 The bound leaves a full period of margin. The core samples the access word two core cycles after
 the request reaches its synchronizer, and the TAP samples the result on a falling TCK edge after
@@ -140,69 +168,11 @@ The SDC finds these flops by their names in ``ol_tap``. A pattern that names not
 synthesis, so a rename there must be followed in the SDC.
 
 Every other path between the clocks is timed as if the clocks were related, so a new crossing
-shows up in the reports instead of being hidden. Today the only such path is from ``strap_i``
-(an input on ``clk_i``) into the IDCODE capture of the TAP's data register. The strap pins are
-static in use, and the path meets that timing with over 10 ns to spare.
-
-Results
--------
-
-The figures below were printed by ``make pnr`` on the RTL of commit ``8b70d47``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Slow corner
-     - Fast corner
-   * - Worst setup slack
-     - +1.23 ns
-     - +4.20 ns
-   * - Worst hold slack
-     - +0.46 ns
-     - +0.19 ns
-   * - Worst setup slack from ``tck_i`` to ``clk_i``, access word
-     - +13.63 ns
-     - +14.80 ns
-   * - Worst setup slack from ``clk_i`` to ``tck_i``, returned data
-     - +14.83 ns
-     - +15.31 ns
-   * - Worst setup slack from ``clk_i`` to ``tck_i``, ``strap_i``
-     - +10.12 ns
-     - +10.62 ns
-   * - Worst hold slack between the clocks
-     - +0.58 ns
-     - +0.24 ns
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Standard cells, fill excluded
-     - 42,467
-   * - Standard cell area
-     - 650,586 um²
-   * - SRAM macros
-     - 3, 532,764 um²
-   * - Die
-     - 1,400 um by 1,300 um
-   * - Router DRC violations, unrouted nets
-     - 0, 0
-   * - Equivalence of the routed netlist
-     - proved equal
-   * - Netlist test and reset check at two memories
-     - both passed
-
-The tightest setup path at the slow corner runs from the read data of memory 0's second macro
-through the collar to ``func_rdata_o[18]``, which must follow the macro output in the same
-cycle. The tightest hold path at the fast corner lies in the stage of memory 1's repair chain
-strobes (``u_chain_stage``). At the slow corner, memory 1 has +5.78 ns from ``func_req_i[1]`` to its
-macro's write enable, +5.23 ns from any input (``func_addr_i[15]``, to the same pin), +7.36 ns
-from a register (its collar's ``u_window.base_q[0]``) to its macro, and +4.16 ns from its read
-data to ``func_rdata_o[68]``. The two path names come from the flow's final report. The figures
-for memory 1 were read in a separate timing run of the same routed layout, which loaded it as
-the flow does, and ``make pnr`` does not print them.
+shows up in the reports instead of being hidden. Today there are two such paths. One runs from
+``strap_i`` (an input on ``clk_i``) into the IDCODE capture of the TAP's data register. The strap
+pins are static in use. The other is the core reset into the reset pin of the second flop of
+``u_rst_sync``, whose release needs no timing because that flop takes the first flop's zero at the
+same edge. Both meet the timing as if related, so we time them rather than cut them.
 
 Logic BIST layout
 -----------------
@@ -218,9 +188,8 @@ The settings are in ``syn/pnr_lbist/config.mk``. The die is 800 um by 800 um wit
 inside it, which leaves room for the platform's power ring. The power grid is the platform's own,
 since there is no macro to connect. Placement density is 0.60, hold is repaired with a margin of
 0.2 ns, and only fill cells are used, as for ``ol_mbist_macro``. The standard cells fill about half
-of the core. A die of 720 um by 720 um also routed cleanly, but its setup slack at the slow
-corner was 0.43 ns against 0.81 ns (both with the hold exception described under Results), so we
-kept the larger one.
+of the core. A die of 720 um by 720 um also routed cleanly, but with about half the setup slack at the
+slow corner (both with the hold exception described below), so we kept the larger one.
 
 ``make lbist-pnr`` runs the same five steps as ``make pnr`` does for ``ol_mbist_macro``, and
 ``make pnr`` runs it after them. Its outputs go to ``build/lbist-pnr``.
@@ -260,6 +229,8 @@ Pass criteria
      - ``tck_i`` to ``clk_i`` and back, ``clk_i`` to ``test_clk_scan``, ``scan_clk_i`` to
        ``test_clk_fast`` and ``test_clk_fast`` to ``clk_i`` are timed at both corners, with no
        negative slack
+   * - Synchronizers
+     - as for ``ol_mbist_macro``
    * - Port constraints
      - a minimum and a maximum delay on every port but ``cut_clk_o``, and no other unconstrained
        endpoint
@@ -274,67 +245,16 @@ Pass criteria
 (``chain_si_o``, ``chain_so_i`` and ``cut_scan_en_o``) are timed against both test clocks
 instead. The check accepts exactly this gap and fails on any other.
 
-Results
-~~~~~~~
-
-The figures below were printed by ``make lbist-pnr`` on the RTL of commit ``d5bf3d4`` and the
-SDC of commit ``38a4eff``. With ``JOBS=4`` on eight shared cores the flow took 7 minutes at a load
-average of 40 to 70 and 44 s at a load average of about 15. Synthesis, the equivalence check and
-the netlist tests add about a minute.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Slow corner
-     - Fast corner
-   * - Worst setup slack
-     - +0.81 ns
-     - +1.30 ns
-   * - Worst hold slack
-     - +0.45 ns
-     - +0.19 ns
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Standard cells, fill excluded
-     - 18,749
-   * - Standard cell area
-     - 294,219 um2 in a core of 574,439 um2
-   * - Die
-     - 800 um by 800 um
-   * - Router DRC violations, unrouted nets
-     - 0, 0
-   * - Equivalence of the routed netlist
-     - proved equal
-   * - Netlist test and reset check
-     - both passed
-
-The tightest setup path runs from ``paddr_i[11]`` through the register read to ``prdata_o`` at the
-slow corner, and the tightest hold path at the fast corner is from ``penable_i`` to
-``pslverr_o``. Every crossing that the SDC bounds is timed at both corners with positive slack.
-
-The first run failed on one hold path, from ``scan_en_i`` straight through to ``cut_scan_en_o``,
-timed against ``test_clk_fast``, whose rise the analysis put at the same instant as the fall of
-``scan_clk_i`` that launches ``scan_en_i``. The hold repair added delay cells until the setup
-check of the same path against ``test_clk_scan`` ran out, and stopped 0.13 ns short at the slow
-corner (0.06 ns at the fast one). That hold check has no meaning, since the tester holds
+The SDC has a hold exception from ``scan_en_i`` to ``test_clk_fast``. That path runs straight
+through to ``cut_scan_en_o``, and the analysis puts the rise of ``test_clk_fast`` at the same
+instant as the fall of ``scan_clk_i`` that launches ``scan_en_i``. Hold repair on it adds delay
+cells until the setup check of the same path against ``test_clk_scan`` runs out, which left it
+0.13 ns short at the slow corner. The hold check has no meaning, since the tester holds
 ``scan_en_i`` low through every capture window, the only time ``test_clk_fast`` reaches the gates
-and the CUT in external mode. The SDC therefore has a hold exception for that pair, beside the
-maximum delay it already had for the same reason.
+and the CUT in external mode. The same reason gives the maximum delay on that pair.
 
-What was not run
-~~~~~~~~~~~~~~~~
-
-The PDK's DRC and LVS decks were not run on either layout. The router's own DRC is clean, but it
-does not cover every rule of the PDK, such as density. The netlist runs in the simulator with zero
-delay, and ``st_smoke`` exercises self-test mode only, so the multiplexer's ``scan_clk_i`` branch
-and the tester pins are not simulated at gate level. The equivalence check runs with
-``control_rule: off``, so glitches on clocks and resets are not looked for there. Timing covers
-the slow and fast corners alone, and no IR drop was analysed.
+The synchronizers of the logic BIST's own inputs (``u_in_sync`` and ``u_occ.u_sync``) are cut at
+the D pins of their first flops, and the TAP's three are cut as in ``ol_mbist``.
 
 Lockstep layout
 ---------------
@@ -402,6 +322,8 @@ Pass criteria
      - ``clk_i`` at 64 MHz (15.625 ns)
    * - Setup and hold
      - no negative slack at the slow and fast corners
+   * - Synchronizers
+     - as for ``ol_mbist_macro`` (here the reset synchronizer alone)
    * - Port constraints
      - a minimum and a maximum delay on every port, and no unconstrained endpoint
    * - Routing
@@ -410,3 +332,101 @@ Pass criteria
      - routed netlist proven equal to the RTL
    * - Netlist simulation
      - the test passes, and no control output is unknown after reset
+
+Results
+-------
+
+The figures below were printed by one ``make pnr`` run on the released RTL, which lays out the
+three blocks in turn, with ``JOBS=4`` on eight cores. It took 5 min 20 s in all, synthesis of
+the three included. The slacks are the worst of all paths at each corner, and the synchronizer
+rows give the worst path from the first to the second flop of any two-flop synchronizer in the
+block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``ol_mbist_macro``
+     - ``ol_lbist``
+     - ``ol_lockstep``
+   * - Worst setup slack, slow corner
+     - +1.19 ns
+     - +0.44 ns
+     - +4.19 ns
+   * - Worst setup slack, fast corner
+     - +4.41 ns
+     - +1.31 ns
+     - +5.39 ns
+   * - Worst hold slack, slow corner
+     - +0.42 ns
+     - +0.47 ns
+     - +0.45 ns
+   * - Worst hold slack, fast corner
+     - +0.18 ns
+     - +0.20 ns
+     - +0.18 ns
+   * - Synchronizers, setup slack at the slow and fast corners
+     - +14.95 ns, +15.35 ns
+     - +14.90 ns, +15.33 ns
+     - +14.97 ns, +15.36 ns
+   * - Synchronizers, hold slack at the slow and fast corners
+     - +0.53 ns, +0.22 ns
+     - +0.53 ns, +0.22 ns
+     - +0.53 ns, +0.22 ns
+   * - Worst setup slack from ``tck_i`` to ``clk_i``, slow and fast
+     - +14.09 ns, +15.00 ns
+     - +13.65 ns, +14.81 ns
+     - no ``tck_i``
+   * - Worst setup slack from ``clk_i`` to ``tck_i``, slow and fast
+     - +10.09 ns, +10.60 ns
+     - +10.21 ns, +10.64 ns
+     - no ``tck_i``
+   * - Worst hold slack between ``tck_i`` and ``clk_i``, slow and fast
+     - +0.57 ns, +0.23 ns
+     - +0.54 ns, +0.23 ns
+     - no ``tck_i``
+   * - Standard cells, fill excluded
+     - 42,230
+     - 18,939
+     - 31,665
+   * - Standard cell area
+     - 652,059 um²
+     - 296,137 um²
+     - 501,420 um²
+   * - SRAM macros
+     - 3, 532,764 um²
+     - none
+     - none
+   * - Die
+     - 1,400 um by 1,300 um
+     - 800 um by 800 um
+     - 1,000 um by 1,000 um
+   * - Router DRC violations, unrouted nets
+     - 0, 0
+     - 0, 0
+     - 0, 0
+   * - Equivalence of the routed netlist
+     - proved equal
+     - proved equal
+     - proved equal
+   * - Netlist test and reset check
+     - both passed
+     - both passed
+     - both passed
+
+The crossings of ``ol_lbist`` that involve its test clocks, which its check also requires, have
+positive setup and hold slack at both corners. The netlist test of ``ol_mbist_macro`` runs
+``ol_mbist`` at two memories. In ``ol_mbist_macro``,
+memory 1 has no stage, so its functional accesses reach the macro from the ports within one cycle
+and its read data leaves through ``func_rdata_o`` in the same cycle. Those paths are among those
+of the worst setup slack.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+The PDK's DRC and LVS decks were not run on any of the layouts. The router's own DRC is clean, but
+it does not cover every rule of the PDK, such as density. The netlists run in the simulator with
+zero delay. ``st_smoke`` exercises self-test mode only, so the logic BIST multiplexer's
+``scan_clk_i`` branch and the tester pins are not simulated at gate level. The equivalence checks
+of ``ol_mbist_macro`` and ``ol_lbist`` list several clocks, so they do not look for glitches on
+clocks and resets. Timing covers the slow and fast corners alone, and no IR drop was analysed.
