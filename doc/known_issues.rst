@@ -182,8 +182,8 @@ Weaknesses of the logic BIST
      - An APB access whose setup phase fell into the reset executes from the bus in its access
        phase, so that ``pready_o`` never waits outside reset. That leaves a path from
        ``paddr_i`` and ``penable_i`` through the register decode to ``prdata_o`` with 30% of
-       the period taken outside at each end. ``make lbist-synth`` estimates it at +0.09 ns
-       (64x4) and +0.01 ns (128x8) after layout, and the 64x4 layout measures +0.81 ns. One wait
+       the period taken outside at each end. ``make lbist-synth`` estimates it at +0.05 ns
+       (64x4) and +0.12 ns (128x8) after layout, and the 64x4 layout measures +0.44 ns. One wait
        state for such an access would take the path away.
    * - ``cut_clk_o`` has no port delay
      - It is the forwarded CUT clock, so the SDC times the CUT's data ports against the two test
@@ -271,7 +271,7 @@ Weaknesses of the lockstep block
      - A fatal condition blocks the stage U actions of its own cycle, and the checkpoint's parity
        error during a restore read is one of them, so the path runs from the controller's
        restore step through the read multiplexer and the parity tree into every checkpoint
-       write enable. ``make lockstep-synth`` estimates it at +0.28 ns at the defaults. Stage U
+       write enable. ``make lockstep-synth`` estimates it at +0.17 ns at the defaults. Stage U
        never acts during a restore, so the parity error could be registered first, at the cost
        of a cycle in its fatal cause.
    * - The pipeline model of the data port is near its time limit on a loaded machine
