@@ -13,8 +13,8 @@ of another testbench of the suite. Each is built once and every test runs on
 that build with +test= and +seed=. The runs' coverage files of every suite are
 merged by verilator_coverage, and the merged file is read for the figures. Each
 line named in the exclusion file leaves the counts, and an exclusion that names
-no line or more than one fails the run. A figure under the target must be named
-in the known-issues list.
+no line or more than one fails the run. A figure under the target, and a cover
+point that no run hits, must be named in the known-issues list.
 """
 
 import argparse
@@ -424,6 +424,12 @@ def main():
         print(f"\nunder {args.target:.0f}%: {' '.join(shortfalls)}")
     if unlisted:
         print(f"coverage: not listed in {args.known_issues}: {' '.join(unlisted)}")
+        status = 1
+    missed = sorted(name for (_, name), count in covers.items() if not count)
+    missed_unlisted = [name for name in missed if f"``{name}``" not in known_text]
+    if missed_unlisted:
+        print(f"coverage: cover points missed and not listed in {args.known_issues}: "
+              f"{' '.join(missed_unlisted)}")
         status = 1
     if failed:
         print(f"coverage: {len(failed)} runs failed: " +
