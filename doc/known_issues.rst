@@ -10,7 +10,7 @@ Missed targets
 
 No target of ``ol_mbist`` is missed. ``make coverage`` measured every file of ``ol_mbist`` at
 90% of lines and of branches or more, ``rtl/ol_online.sv`` at 90.9% of its branches, and hit
-all 78 cover points that simulation can reach (see the verification document, section
+all 79 cover points that simulation can reach (see the verification document, section
 "Coverage").
 
 No target of ``ol_lbist`` is missed either. Every file of the logic BIST was measured at 93.9% of

@@ -1426,15 +1426,16 @@ which exists below 64 state words (see below). The testbench's own files carry n
 (``dv/coverage/ol_coverage.vlt``). With their points left in, the top-level runs took three times
 as long.
 
-The list holds 22 runs. Seventeen are top-level tests with the seed of their ``d2w64c8`` line in
-``dv/tests/lockstep_tests.list``, and five are unit tests of the controller, the register file,
-the data port and the checkpoint. They were chosen from every passing ``d2w64c8`` run of the test
+The list holds 23 runs. Seventeen are top-level tests with the seed of their ``d2w64c8`` line in
+``dv/tests/lockstep_tests.list``, and six are unit tests of the controller, the register file,
+the data port, the checkpoint and the comparator. They were chosen from every passing ``d2w64c8`` run of the test
 list and every unit test as a small set that gives every line, branch and cover point that all of
 them give, and each line of the list says what it adds. The unit runs add what no top-level run
 gives: eight cover points of the controller, among them a fatal condition in STOPPED and STOP in
 the drain and in the restore, the ``REPLAY_PARITY`` arm of its cause encoder, an ``IRQ_STATUS``
-write in the cycle of a new event, a stray answer at the data port and a record that writes one
-index twice.
+write in the cycle of a new event, a stray answer at the data port, a record that writes one
+index twice, and a CLEAR that meets a capture of the first mismatch record in its own cycle and
+in the cycle after it (``c_clear_meets_capture``, ``c_clear_after_capture``).
 
 The tests ``parity_ckpt_pc`` and ``parity_replay`` run only in the simulator (under Verilator
 they stop with a failure) and are left out. The ``REPLAY_PARITY`` path is reached by the
@@ -1474,7 +1475,7 @@ No line of the lockstep block is excluded in ``dv/coverage/exclusions.tsv``. Eve
      - 159/159
      - 48/48
 
-All 57 cover points of the ``2x64x8`` build were hit. The register file's ``c_refusal`` counts
+All 59 cover points of the ``2x64x8`` build were hit. The register file's ``c_refusal`` counts
 as one point over its generate loop, so ``regs_refusals`` checks every code on its own.
 ``c_index_ignored`` of ``ol_ls_ckpt`` stands only in builds below 64 state words and counts a
 verified record that writes an index at or above W. The testbench core treats such a register
@@ -1482,9 +1483,8 @@ field as an illegal instruction, and a write by one core alone is a mismatch and
 verified, so no top-level test reaches it. A checkpoint unit test at ``STATE_WORDS`` 16 with
 write indexes over the whole field would.
 
-The suite adds one top-level and four unit-testbench builds, which run beside the ``ol_mbist``
-builds, and 22 runs of one to six seconds. Run alone on eight cores it took 177 s, of which
+The suite adds one top-level and five unit-testbench builds, which run beside the ``ol_mbist``
+builds, and 23 runs of one to six seconds. Run alone on eight cores it took 177 s, of which
 172 s was the build of the controller's unit testbench. Its tasks are inlined into one function
-of about 90,000 lines, and the other builds took 31 s to 59 s. The whole ``make coverage``
-passed in 24 min with 90 runs and 176 cover points, on a machine shared with other jobs, where
-the build of ``tb`` at ``NUM_MEMS`` 16 took 22 min.
+of about 90,000 lines, and the other builds took 31 s to 59 s. In the ``.ci/run`` of the released
+tree, ``make coverage`` passed in 557 s with 94 runs and 179 of 179 cover points.

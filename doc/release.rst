@@ -4,13 +4,13 @@ Release notes
 Release 1.2
 -----------
 
-Release 1.2 adds the second companion block, ``ol_lockstep``, and keeps ``ol_mbist`` and
-``ol_lbist`` as released in 1.0 and 1.1. The lockstep block's ``ID`` register reads
-``0x4C530102`` (block ``0x4C53``, major version 1, minor version 2). It has no TAP. ``ol_mbist``'s
-``ID`` stays ``0x4F4C0100`` and ``ol_lbist``'s ``0x4C420101``, since the synthesized logic of
-neither changed: the one change in their RTL files adds three assertions and names three reset
-values in ``ol_lbist_occ``, and the netlist of that unit was compared before and after and found
-the same.
+Release 1.2 adds the second companion block, ``ol_lockstep``, and mends the ports of
+``ol_mbist`` and ``ol_lbist`` where they did not follow their specifications. The lockstep
+block's ``ID`` register reads ``0x4C530102`` (block ``0x4C53``, major version 1, minor version 2).
+It has no TAP. ``ol_mbist``'s ``ID`` stays ``0x4F4C0100`` and ``ol_lbist``'s ``0x4C420101``. Their
+mends change behaviour at the ports to what the specifications give and add no register, field
+or feature, but they do change the synthesized logic, so the ``ID`` registers do not tell a
+netlist of 1.2 from one of the earlier releases.
 
 Contents of 1.2
 ~~~~~~~~~~~~~~~
@@ -32,6 +32,28 @@ written, and its specification was reviewed twice, with the cases LS-01 to LS-21
 review record fixed before the RTL. The testbench holds a C reference model over DPI, a
 pipelined testbench core with a fault injector and contract checks, and a SoC model.
 
+The mends, each a case of the design review record (group PM) with its tests:
+
+- A fuse request of ``ol_mbist`` stays up until its acknowledge through every reset but the
+  power-up one, and the controller takes an acknowledge only for a request it raised since its
+  own reset, so a controller reset during a boot with a slow fuse box no longer loads a wrong
+  repair.
+- A ``RELEASE`` written in the first cycles after ``rst_ni`` for a memory claimed through the
+  reset waits for the memory's move to dirty instead of being lost.
+- A free-row software repair of a claimed or dirty memory is refused for a row already in a
+  spare, and a free-row request raises the repair interrupt whenever both entries are enabled,
+  in service too.
+- A TAP reset at the falling TCK edge that ends Update-DR starts the whole access or none of it,
+  in ``ol_mbist`` and ``ol_lbist``.
+- A CLEAR of ``ol_lockstep`` in the cycle a mismatch is acted on keeps the first mismatch record,
+  as the counters keep the mismatch.
+
+The TAP and logic BIST synchronizers are cut in the SDCs at their asynchronous pins only, so the
+path between their two flops and their reset pins are timed, synthesis fails on a negative slack
+of its estimate of the layout, and the layout checks the synchronizer paths at both corners. The
+interface specifications now also state a number of points that a reader had to guess before,
+among them the count of cycles after a reset release.
+
 For the other two blocks: the mutant table names shorter killing tests for nineteen memory BIST
 rows, ten coverage runs whose every line, branch and cover point the others reach left the
 memory BIST's coverage list, and the tools notes give the reasons behind three race warnings of
@@ -47,27 +69,34 @@ What was run for 1.2
      - Tree
      - Result
    * - ``.ci/run`` (``make ci``), from a fresh clone with an empty home folder, eight cores
-     - commit ``206ebec``
-     - lint and elab of the three blocks at every build passed; model self-tests (937, 703, the
-       encoding measurement's 6 checks and 2,850 of the lockstep model) passed; ``make test``
-       ran 357 ``ol_mbist`` runs, 143 ``ol_lbist`` runs, 259 ``ol_lockstep`` runs and the 31
-       runs of the lockstep campaign subset with none failing and none marked known; all 31
-       formal jobs passed; mutants: ``ol_mbist`` 28 killed and 3 proved equivalent,
-       ``ol_lbist`` 29 killed and 1 waived, ``ol_lockstep`` 29 killed and 1 proved equivalent.
-       ``make coverage`` then stopped at the Verilator build of the data port's unit bench,
-       whose tasks had just been taken out of line. The run ended after 33 min 16 s
-   * - ``make coverage`` alone, in the same clone after that fix
-     - commit ``cab9afa``
-     - passed in 671 s: 90 runs, 98.7% of lines and 97.4% of branches of ``rtl/``, every file
-       of ``ol_lockstep`` at 100% of both, 176 of 176 cover points. A passing ``make ci``
-       therefore takes about 38 minutes on this eight-core machine, measured while a layout
-       ran beside it for part of the time
+     - commit ``31d5831``
+     - passed in 27 min 36 s: lint and elab of the three blocks at every build; model
+       self-tests (938, 703, the encoding measurement's 6 checks and 2,850 of the lockstep
+       model) passed; ``make test`` ran 387 ``ol_mbist`` runs, 143 ``ol_lbist`` runs, 265
+       ``ol_lockstep`` runs and the 31 runs of the lockstep campaign subset with none failing
+       and none marked known; all 31 formal jobs passed; mutants: ``ol_mbist`` 28 killed and 3
+       proved equivalent, ``ol_lbist`` 29 killed and 1 waived, ``ol_lockstep`` 29 killed and 1
+       proved equivalent; coverage: 94 runs, 99.0% of lines and 97.4% of branches of ``rtl/``,
+       179 of 179 cover points
+   * - ``make synth``, ``make lbist-synth`` and ``make lockstep-synth``
+     - the RTL of commit ``d7e8e40``, which later commits leave unchanged
+     - met at 64 MHz with both figures positive: sixteen memories +1.28 ns static and +0.02 ns
+       estimated; logic BIST +1.37 ns and +0.05 ns at 64x4, +1.06 ns and +0.12 ns at 128x8;
+       lockstep +1.93 ns and +0.17 ns at the defaults, +1.44 ns and +0.18 ns at ``DELAY`` 4
+       with a queue of 16
+   * - ``make pnr``
+     - commit ``dde1aba``, with the RTL of ``d7e8e40``
+     - all three layouts passed their checks, equivalence, netlist test and reset check, in
+       5 min 20 s: ``ol_mbist_macro`` setup +1.19/+4.41 ns and hold +0.42/+0.18 ns,
+       ``ol_lbist`` setup +0.44/+1.31 ns and hold +0.47/+0.20 ns, ``ol_lockstep`` setup
+       +4.19/+5.39 ns and hold +0.45/+0.18 ns (slow and fast corner), every synchronizer path
+       at +14.90 ns setup and +0.22 ns hold or more
    * - ``make lockstep-faults``
-     - the RTL of commit ``c4174c0``, with the comparator's CLEAR fix after it
+     - the RTL of commit ``c4174c0``, before both comparator changes that order the first
+       mismatch record against a CLEAR
      - 5,000 transient faults recovered (1,513 with no rollback, 3,487 with one), 200 stuck
-       outputs: 167 FATAL after exactly ``RETRY`` rollbacks and 33 never shown. The comparator
-       change after it only orders a first-mismatch capture against a CLEAR, which the
-       campaigns do not use
+       outputs: 167 FATAL after exactly ``RETRY`` rollbacks and 33 never shown. The campaigns
+       use no CLEAR, and their fixed subset passed in the ``.ci/run`` above
    * - ``make lockstep-soak SEEDS=40``
      - the same RTL
      - 120 of 120 passed at the three parameter sets
@@ -76,20 +105,14 @@ What was run for 1.2
      - ``ol_ls_msg`` 1,141,915 states and ``ol_ls_pipe`` 259,983 states, no error, no deadlock,
        each within the limit of 300 s. The window models of ``ol_mbist`` were not run again,
        since they and the window logic are unchanged
-   * - ``make lockstep-synth``
-     - commit ``7503641``
-     - defaults +2.13 ns static and +0.28 ns estimated; ``DELAY`` 4 with a queue of 16 +1.62 ns
-       and +0.59 ns
-   * - ``make pnr``
-     - commit ``7503641``
-     - all three layouts passed their checks, equivalence, netlist test and reset check:
-       ``ol_mbist_macro`` setup +1.00/+4.09 ns and hold +0.45/+0.18 ns, ``ol_lbist`` setup
-       +0.81/+1.30 ns and hold +0.45/+0.19 ns, ``ol_lockstep`` setup +4.40/+5.55 ns and hold
-       +0.43/+0.18 ns (slow and fast corner)
+
+The test figures of the README were printed again by the ``make test`` of that ``.ci/run``, and
+are those of the earlier releases.
 
 Not run for 1.2: the PDK's DRC and LVS decks, a timing simulation of a routed netlist, the
-lockstep testbench's fault campaigns on the synthesized netlist, ``make formal-long``, and
-``make ci`` on two cores. ``.ci/run`` was not run again in full after the coverage fix.
+lockstep testbench's fault campaigns on the synthesized netlist or on the released RTL in full,
+``make soak`` of ``ol_mbist`` on the mended RTL, ``make formal-long``, and ``make ci`` on two
+cores.
 
 Release 1.1
 -----------

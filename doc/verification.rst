@@ -1377,7 +1377,11 @@ a smaller size, and a second top-level build would add its whole build time. A s
 the list holds the directed corner tests (``tap_state_walk`` to ``fifo_pop_gaps`` in the table
 of tests, but ``infield_walk_aborts``) and seven short tests that reach the meeting of APB and
 TAP accesses, a full fail FIFO, software repair paths and an in-field member skipped for its
-weight (``infield_group_budget``). Ten long runs whose lines, branches and cover points the
+weight (``infield_group_budget``). A third block holds three short tests of the reset and
+repair ports: ``fuse_slow_rst``, ``sw_repair_no_free_irq`` and ``release_wait_sw_repair``, which
+alone reach the wait on a fuse answer owed from before a controller reset, the refusal of a
+free-row request with no free entry and ``c_release_wait_taken``. Ten long runs whose lines,
+branches and cover points the
 other runs of the list all reach were taken out of it, and its header names them. They still
 run in the test list.
 
@@ -1414,8 +1418,8 @@ file and in total. A figure below it must be named in the known-issues list, or 
 fails. A missing tool, a failed build, a failed or timed-out run, a run that left no data file,
 a failed merge or annotation, or a line of the merged file that the script cannot read also
 fails it. The report ends with every cover statement, the ``OL_COVER`` properties of the RTL and
-the cover statements of the bound checkers, as hit or missed. The testbenches have no
-covergroups.
+the cover statements of the bound checkers, as hit or missed, and a missed one that the
+known-issues list does not name fails the target too. The testbenches have no covergroups.
 
 Runs that differed from the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1539,13 +1543,11 @@ are in the list again.
 Results
 ~~~~~~~
 
-``make coverage`` ran with every run of the present list, and all 62 runs passed. The machine
-was shared with other work (load average 30 to 40 on eight cores), so the top-level build took
-1,486 s and the runs 1,769 s of wall-clock time. The figures below are from the merge of all
+``make coverage`` ran in the ``.ci/run`` of the released tree with every run of the present list,
+and all 94 runs of the three blocks passed in 557 s. The figures below are from the merge of all
 runs, with every instance folded together and the exclusions of ``dv/coverage/exclusions.tsv``
-applied. The chain testbench of that run also held the logic BIST next to the four instances, so
-the report listed the files of ``ol_lbist`` and its clock cells too. They are left out of the
-table and of its total, which are those of ``ol_mbist``.
+applied. The report also lists the files of ``ol_lbist``, its clock cells and ``ol_lockstep``.
+They are left out of the table and of its total, which are those of ``ol_mbist``.
 
 .. list-table::
    :header-rows: 1
@@ -1590,8 +1592,8 @@ table and of its total, which are those of ``ol_mbist``.
      - 34 of 34 (100.0%)
      - 6 of 6 (100.0%)
    * - ``rtl/ol_repair.sv``
-     - 185 of 201 (92.0%)
-     - 78 of 84 (92.9%)
+     - 200 of 209 (95.7%)
+     - 83 of 90 (92.2%)
    * - ``rtl/ol_resp.sv``
      - 17 of 17 (100.0%)
      - 10 of 10 (100.0%)
@@ -1626,11 +1628,11 @@ table and of its total, which are those of ``ol_mbist``.
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
    * - ``rtl/ol_tap.sv``
-     - 84 of 84 (100.0%)
-     - 60 of 60 (100.0%)
+     - 78 of 78 (100.0%)
+     - 64 of 64 (100.0%)
    * - total
-     - 1,432 of 1,449 (98.8%)
-     - 719 of 740 (97.2%)
+     - 1,441 of 1,451 (99.3%)
+     - 728 of 750 (97.1%)
 
 Every file reaches 90% of lines and of branches. ``rtl/ol_online.sv`` reaches 99.3% of its lines
 and 90.9% of its branches. Its eight branches that no run takes are the waits of ``OL_OPEN``,
@@ -1642,7 +1644,7 @@ the command in its first cycle. These arms are no defaults, so they stay in the 
 line it misses is the empty default arm of the row result, the arm of a row update cancelled by
 a collar reset, which the walk ignores.
 
-The runs hit every one of the 78 cover points that simulation can reach, and ``make formal``
+The runs hit every one of the 79 cover points that simulation can reach, and ``make formal``
 reaches the four that stand in the proof harnesses (see below). The full list is at the end of
 ``build/coverage/report.txt``.
 
