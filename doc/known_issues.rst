@@ -164,6 +164,16 @@ Weaknesses
        at the end of the resynchronization, so reads are served from ``R + 3`` cycles after the
        eighth cycle after the internal reset's release rather than the fourth. Sending the move
        earlier and letting the collar take both controls in one cycle would close the gap.
+   * - The soft-repair prediction can misjudge a word under a state coupling fault
+     - ``predict_soft`` takes its snapshot of the words before the run after ``predict_infield``
+       has already run the walk on the model's array. When the preload leaves both words of a
+       state coupling fault at the value that triggers it, the model's copy of the victim
+       changes in that walk, and a functional read of the victim before the first test write
+       of the pair gets the preloaded value, which the block returns and the check refuses.
+       ``infield_soft_repair`` at seeds 201 and 205 fails this way in the Verilator build, on
+       the RTL before the port mends of 1.2 as after them. Its seeds in the test list never preload
+       such a pair in the simulator. Taking the snapshot before ``predict_infield`` would mend
+       it.
    * - The TAP reset at the update edge is shown by reasoning only
      - That ``trst_ni`` inside the setup and hold window of the falling TCK edge that ends
        Update-DR either starts the whole access or none of it rests on the reset structure of
