@@ -361,8 +361,8 @@ module ol_repair
   // enters from a free port, so the answer to a request from before our reset only ends the
   // request, and nothing starts until it has come.
   logic                   fuse_raise;
-  logic                   fuse_owed;
-  logic [FUSE_ADDR_W-1:0] fuse_owed_addr;
+  logic                   fuse_owed_q;
+  logic [FUSE_ADDR_W-1:0] fuse_addr_q;
   logic                   fuse_take;
 
   assign fuse_take = state_q == ST_FUSE_REQ && fuse_ack_i;
@@ -483,7 +483,7 @@ module ol_repair
     unique case (state_q)
       ST_IDLE: begin
         cancel_d = 1'b0;
-        if (fuse_owed) begin
+        if (fuse_owed_q) begin
           state_d = ST_IDLE;
         end else if (boot_req_i && boot_targets != '0) begin
           op_d = OP_BOOT;
@@ -676,12 +676,12 @@ module ol_repair
 
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
     if (!por_rst_ni) begin
-      fuse_owed <= 1'b0;
-      fuse_owed_addr <= '0;
+      fuse_owed_q <= 1'b0;
+      fuse_addr_q <= '0;
     end else begin
-      fuse_owed <= fuse_raise || (fuse_owed && !fuse_ack_i);
+      fuse_owed_q <= fuse_raise || (fuse_owed_q && !fuse_ack_i);
       if (fuse_raise) begin
-        fuse_owed_addr <= {fuse_mem_d, fuse_word_d};
+        fuse_addr_q <= {fuse_mem_d, fuse_word_d};
       end
     end
   end
@@ -742,8 +742,8 @@ module ol_repair
   end
 
   // Outputs
-  assign fuse_req_o = fuse_owed;
-  assign fuse_addr_o = fuse_owed_addr;
+  assign fuse_req_o = fuse_owed_q;
+  assign fuse_addr_o = fuse_addr_q;
   assign boot_busy_o = op_q == OP_BOOT && state_q != ST_IDLE;
   assign boot_done_o = op_q == OP_BOOT && state_q == ST_FINISH && !cancel_q;
   assign bira_done_o = op_q == OP_BIRA && state_q == ST_FINISH && !cancel_q;
@@ -817,7 +817,7 @@ module ol_repair
   `OL_ASSERT(a_fuse_ack_req, fuse_ack_i |-> fuse_req_o, clk_i, por_rst_ni)
   `OL_ASSERT(a_fuse_gap, fuse_ack_i |=> !fuse_req_o, clk_i, por_rst_ni)
   `OL_ASSERT(a_fuse_take_own, fuse_take |-> fuse_free_seen_q, clk_i, rst_ni)
-  `OL_ASSERT(a_fuse_own_held, state_q == ST_FUSE_REQ |-> fuse_owed, clk_i, rst_ni)
+  `OL_ASSERT(a_fuse_own_held, state_q == ST_FUSE_REQ |-> fuse_owed_q, clk_i, rst_ni)
   `OL_ASSERT(a_fuse_idle_chain, !(fuse_req_o && (chain_o.shift || chain_o.capture)), clk_i, rst_ni)
   `OL_ASSERT(a_capture_once, state_q == ST_CAPTURE |-> !op_open_q, clk_i, rst_ni)
   `OL_ASSERT(a_chain_one_op, !(chain_o.shift && chain_o.capture), clk_i, rst_ni)
