@@ -337,8 +337,8 @@ Results
 -------
 
 The figures below were printed by one ``make pnr`` run on the released RTL, which lays out the
-three blocks in turn, with ``JOBS=4`` on eight cores. It took 5 min 20 s in all, synthesis of
-the three included. The slacks are the worst of all paths at each corner, and the synchronizer
+three blocks in turn, with ``JOBS=4`` on eight cores. It took about 5 min 25 s in all, synthesis
+of the three included. The slacks are the worst of all paths at each corner, and the synchronizer
 rows give the worst path from the first to the second flop of any two-flop synchronizer in the
 block.
 
@@ -350,19 +350,19 @@ block.
      - ``ol_lbist``
      - ``ol_lockstep``
    * - Worst setup slack, slow corner
-     - +1.19 ns
+     - +1.05 ns
      - +0.44 ns
      - +4.19 ns
    * - Worst setup slack, fast corner
-     - +4.41 ns
+     - +4.10 ns
      - +1.31 ns
      - +5.39 ns
    * - Worst hold slack, slow corner
-     - +0.42 ns
+     - +0.46 ns
      - +0.47 ns
      - +0.45 ns
    * - Worst hold slack, fast corner
-     - +0.18 ns
+     - +0.19 ns
      - +0.20 ns
      - +0.18 ns
    * - Synchronizers, setup slack at the slow and fast corners
@@ -370,27 +370,27 @@ block.
      - +14.90 ns, +15.33 ns
      - +14.97 ns, +15.36 ns
    * - Synchronizers, hold slack at the slow and fast corners
-     - +0.53 ns, +0.22 ns
+     - +0.52 ns, +0.22 ns
      - +0.53 ns, +0.22 ns
      - +0.53 ns, +0.22 ns
    * - Worst setup slack from ``tck_i`` to ``clk_i``, slow and fast
-     - +14.09 ns, +15.00 ns
+     - +13.70 ns, +14.83 ns
      - +13.65 ns, +14.81 ns
      - no ``tck_i``
    * - Worst setup slack from ``clk_i`` to ``tck_i``, slow and fast
-     - +10.09 ns, +10.60 ns
+     - +10.09 ns, +10.61 ns
      - +10.21 ns, +10.64 ns
      - no ``tck_i``
    * - Worst hold slack between ``tck_i`` and ``clk_i``, slow and fast
-     - +0.57 ns, +0.23 ns
+     - +0.59 ns, +0.24 ns
      - +0.54 ns, +0.23 ns
      - no ``tck_i``
    * - Standard cells, fill excluded
-     - 42,230
+     - 42,277
      - 18,939
      - 31,665
    * - Standard cell area
-     - 652,059 um²
+     - 652,641 um²
      - 296,137 um²
      - 501,420 um²
    * - SRAM macros

@@ -79,15 +79,15 @@ What was run for 1.2
        proved equivalent; coverage: 94 runs, 99.0% of lines and 97.4% of branches of ``rtl/``,
        179 of 179 cover points
    * - ``make synth``, ``make lbist-synth`` and ``make lockstep-synth``
-     - the RTL of commit ``d7e8e40``, which later commits leave unchanged
+     - the RTL of commit ``b0ae36c``, which later commits leave unchanged
      - met at 64 MHz with both figures positive: sixteen memories +1.28 ns static and +0.02 ns
        estimated; logic BIST +1.37 ns and +0.05 ns at 64x4, +1.06 ns and +0.12 ns at 128x8;
        lockstep +1.93 ns and +0.17 ns at the defaults, +1.44 ns and +0.18 ns at ``DELAY`` 4
        with a queue of 16
    * - ``make pnr``
-     - commit ``dde1aba``, with the RTL of ``d7e8e40``
+     - the RTL of commit ``b0ae36c``
      - all three layouts passed their checks, equivalence, netlist test and reset check, in
-       5 min 20 s: ``ol_mbist_macro`` setup +1.19/+4.41 ns and hold +0.42/+0.18 ns,
+       about 5 min 25 s: ``ol_mbist_macro`` setup +1.05/+4.10 ns and hold +0.46/+0.19 ns,
        ``ol_lbist`` setup +0.44/+1.31 ns and hold +0.47/+0.20 ns, ``ol_lockstep`` setup
        +4.19/+5.39 ns and hold +0.45/+0.18 ns (slow and fast corner), every synchronizer path
        at +14.90 ns setup and +0.22 ns hold or more
